@@ -311,22 +311,39 @@ drive flop      1                   acceptance; data already in  E0 + s + m:
 
 .. table:: Worst read latency in clk_i cycles by configuration (m = ``min_strobe``)
 
-   ===============  =========  =========  =========  ===============
-   ``sync_stages``  m = 2      m = 3      m = 4      m = 5 (illegal)
-   ===============  =========  =========  =========  ===============
-   2                5 (52 ns)  6 (63 ns)  7 (73 ns)  8 (83 ns)
-   3                6 (63 ns)  7 (73 ns)  8 (83 ns)  9 (94 ns)
-   ===============  =========  =========  =========  ===============
+   ===============  =========  =========  ===============  ===============
+   ``sync_stages``  m = 2      m = 3      m = 4            m = 5 (illegal)
+   ===============  =========  =========  ===============  ===============
+   2                5 (52 ns)  6 (63 ns)  7 (73 ns)        8 (83 ns)
+   3                6 (63 ns)  7 (73 ns)  8 (illegal)      9 (94 ns)
+   ===============  =========  =========  ===============  ===============
 
-``min_strobe`` is therefore legal from 2 to 4: 4 is the largest value that meets 8 cycles
-at ``sync_stages`` = 3, and 1 would give no glitch rejection at all. An elaboration-time
-check rejects ``sync_stages`` outside 2..3 and ``min_strobe`` outside 2..4, so every
-configuration that builds meets the target.
+The count is of whole clk_i periods between flop edges. At the block's ports two paths add
+to it: ``rd_ni`` (or ``psen_ni``) from its port to the first synchronizer flop, and the
+drive flop's clock-to-output through the ``p0_oe_o`` gate to its port, each with its clock
+latency. A count of 8 would leave them nothing, so the budget keeps one clk_i period for
+the two together:
+
+====================================================  ============
+part                                                  clk_i cycles
+====================================================  ============
+whole-cycle count, s + m + 1                          at most 7
+port paths: input path to the first synchronizer      1
+flop and drive flop to the ``p0_oe_o`` port
+**target**                                            **8**
+====================================================  ============
+
+An elaboration-time check rejects ``sync_stages`` outside 2..3, ``min_strobe`` outside
+2..4, and every pair with s + m + 1 above 7, which leaves (3, 4) out: 4 is legal with
+``sync_stages`` = 2 only, and 1 would give no glitch rejection at all. The slowest legal
+pairs are (2, 4) and (3, 3), both 7 cycles. The layout run checks on the routed design that
+the two port paths together stay within one period at both corners (Verification chapter,
+``make pnr``), so every configuration that builds meets the target at its ports.
 
 The latency path contains no tick and no xtal_i-derived state, so the worst case is the
 same at every host rate; only the host's requirement changes:
 
-.. table:: Read latency against the host's need, slowest legal configuration
+.. table:: Read latency against the host's need, slowest legal configuration (the target's 8 clk_i cycles, port paths included)
 
    ===============  ========  =====================  ================  =======
    host oscillator  tCLCL     tRLDV (5 tCLCL - 165)  block worst case  margin

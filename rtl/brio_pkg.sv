@@ -68,13 +68,17 @@ package brio_pkg;
       pmem: PMEM_CFG_DEFAULT
   };
 
-  // Legal ranges; the read-latency budget (bus front end chapter) fixes min_strobe's top.
+  // Legal ranges; the read-latency budget (bus front end chapter) fixes min_strobe's top and
+  // refuses the pairs whose whole-cycle count leaves no period for the block's port paths.
   localparam int unsigned SYNC_STAGES_MIN = 2;
   localparam int unsigned SYNC_STAGES_MAX = 3;
   localparam int unsigned MIN_STROBE_MIN = 2;
   localparam int unsigned MIN_STROBE_MAX = 4;
   localparam int unsigned NUM_PORTS = 8;  // the most ports a configuration can build
   localparam int unsigned READ_LATENCY_MAX = 8;
+  // The input path to the first synchronizer flop and the drive flop's path to p0_oe_o, which
+  // the whole-cycle count leaves out, share this many clk_i periods of the target.
+  localparam int unsigned PORT_PATH_CYCLES = 1;
 
   // Supervisor limits (Reset supervisor chapter): counter widths follow from them.
   localparam int unsigned RSTSUP_TICK_CYCLES_MIN = 2;

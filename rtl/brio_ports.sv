@@ -102,12 +102,14 @@ module brio_ports #(
         MIN_STROBE_MAX
     );
   end
-  // The drive flop sets sync_stages + min_strobe edges after the first low sample of rd_ni;
-  // with up to one period of sampling phase that must stay within the read-latency target.
-  if (CFG.sync_stages + CFG.min_strobe + 1 > READ_LATENCY_MAX) begin : g_bad_latency
+  // The drive flop sets sync_stages + min_strobe edges after the first low sample of rd_ni
+  // (or psen_ni); with up to one period of sampling phase and one for the port paths that must
+  // stay within the read-latency target at the block's ports.
+  if (CFG.sync_stages + CFG.min_strobe + 1 + PORT_PATH_CYCLES > READ_LATENCY_MAX)
+  begin : g_bad_latency
     $error(
         "brio_ports: CFG.sync_stages + CFG.min_strobe + 1 exceeds %0d clk_i cycles",
-        READ_LATENCY_MAX
+        READ_LATENCY_MAX - PORT_PATH_CYCLES
     );
   end
 

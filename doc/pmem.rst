@@ -91,8 +91,10 @@ Cycle convention
 As in the Reset supervisor chapter, every rule is stated from an *event cycle* t, the
 clk_i cycle in which the unit sees the event; what the event changes reads its new value
 from cycle t + 1. "Cycle c" is the clk_i cycle that begins at edge c. An SRAM access
-*presented in cycle c* has its inputs on the macro pins during cycle c and is taken by the
-macro at the edge that ends cycle c, its *access edge*.
+*presented in cycle c* is the port arbiter's choice in cycle c; the access register takes
+it at the end of c, so its inputs are *on the macro pins* during cycle c + 1 and the macro
+takes it at the edge that ends cycle c + 1, its *access edge* (Port arbiter, Access
+register).
 
 Named events (s = ``sync_stages``, m = ``min_strobe``, T = clk_i period):
 
@@ -189,8 +191,9 @@ A *fetch request* is raised in cycle L when all of these hold in L:
 - PSEN's, RD's and WR's qualified levels are high.
 
 The request presents a read of bank ``load_addr[15:12]`` - base, word ``load_addr[11:0]``
-in cycle L itself: the arbiter never delays a fetch (Port arbiter). The read's data is
-taken into the fetch data register at the end of L + 2 (SRAM bank: two-cycle read).
+in cycle L itself: the arbiter never delays a fetch (Port arbiter). The read is on the
+macro pins in L + 1, and its data is taken into the fetch data register at the end of
+L + 3 (SRAM bank: two-cycle read).
 
 Every qualified ALE fall loads an address, including the data-address ALE of a MOVX. A
 MOVX data address that happens to lie in the window therefore causes a fetch read too; it
@@ -201,9 +204,9 @@ Fetch state machine (core domain)::
                   address load with request (from any state)
             +--------------------------------------------+
             |                                            v
-        +------+                                     +-------+     +-------+
-        | IDLE |                                     | WAIT1 | --> | WAIT2 |
-        +------+                                     +-------+     +-------+
+        +------+                       +-------+     +-------+     +-------+
+        | IDLE |                       | WAIT1 | --> | WAIT2 | --> | WAIT3 |
+        +------+                       +-------+     +-------+     +-------+
             ^                                                          |
             |  address load without request; qualified RD or           | fetch data
             |  WR low; PSEN rise (``psen_rise``); EN = 0; core reset   | register loads
@@ -214,9 +217,10 @@ Fetch state machine (core domain)::
 
 - The conditions are read in the cycle's priority order: core reset, then an address load
   (with or without request), then the leaving conditions, then the forward steps.
-- WAIT1 is cycle L + 1 and WAIT2 is L + 2; the fetch data register loads the bank's output
-  at the end of WAIT2, also when WAIT2 is left in that cycle (a byte taken for a cut fetch
-  is never driven). READY holds from L + 3 until PSEN's qualified level is low.
+- WAIT1 is cycle L + 1 (the read on the macro pins), WAIT2 is L + 2 (its idle cycle) and
+  WAIT3 is L + 3; the fetch data register loads the bank's output at the end of WAIT3,
+  also when WAIT3 is left in that cycle (a byte taken for a cut fetch is never driven).
+  READY holds from L + 4 until PSEN's qualified level is low.
 - READY with PSEN qualified low (RD and WR qualified high) goes to DRIVE at the end of that
   cycle. Normally that is the end of P: the drive flop sets at edge E_P + s + m.
 - The fetch drive flop is 1 exactly in DRIVE; the fetch select flop is 1 in READY and
@@ -240,21 +244,23 @@ the cycle that begins at edge n::
    PSEN (pin)      ~~~~~~\_______________________/~~~~~~~
    ALE qualified   ~~~~\_______________________________/~
    PSEN qualified  ~~~~~~~~~~\_______________________/~~~
-   fetch state     IIIII12RRRRDDDDDDDDDDDDDDDDDDDDDDDDIII
-   SRAM port       ....F-................................
-   p0_ad_o         rrrrrrr<======= code byte ========>rrr
+   fetch state     IIIII123RRRDDDDDDDDDDDDDDDDDDDDDDDDIII
+   SRAM pins       .....F-...............................
+   p0_ad_o         rrrrrrrr<====== code byte ========>rrr
    p0_oe_o         ___________/~~~~~~~~~~~~~~~~~~\_______
-   instants         a  L  k  Pd    v             x   R
+   instants         a  L   k Pd    v             x   R
 
-Fetch state: I = IDLE, 1 = WAIT1, 2 = WAIT2, R = READY, D = DRIVE. SRAM port: F = the fetch
-read presented, - = the idle cycle after it. ``p0_ad_o``: r = the read-data register.
+Fetch state: I = IDLE, 1 = WAIT1, 2 = WAIT2, 3 = WAIT3, R = READY, D = DRIVE. SRAM pins:
+F = the fetch read on the macro pins (presented by the arbiter in L, the cycle before),
+- = the idle cycle after it. ``p0_ad_o``: r = the read-data register.
 
 ====  ======================================================================================
 mark  instant
 ====  ======================================================================================
 a     first edge sampling ALE low (E_A = 1): the address word enters the history line
-L     address load (cycle 4): fetch request; the read is presented and taken at edge 5
-k     edge 7: the fetch data register holds the code byte; READY, select 1
+L     address load (cycle 4): fetch request; the read is presented, on the pins in cycle 5
+      and taken at edge 6
+k     edge 8: the fetch data register holds the code byte; READY, select 1
 P     qualified PSEN fall (cycle 10, d = 6)
 d     edge 11: drive flop set, ``p0_oe_o`` rises, 4.9 clk_i periods after PSEN fell
 v     latest time the host may sample: tPLIV = 100 ns after PSEN falls
@@ -284,40 +290,42 @@ drive flop      1                   DRIVE; the byte is already   E0 + s + m: ``p
 **worst case**  **s + m + 1**
 ==============  ==================  ===========================  ======================================
 
-The steps and the worst case, 8 cycles at ``sync_stages`` = 3 and ``min_strobe`` = 4, are
-those of the read latency budget (Bus front end chapter), and the same elaboration check
-covers both. The budget holds provided the byte is in the fetch data register by cycle P:
+The steps and the worst case, 7 whole cycles at the slowest legal pairs (``sync_stages``,
+``min_strobe``) = (2, 4) and (3, 3) plus one period for the port paths, are those of the
+read latency budget (Bus front end chapter), and the same elaboration check covers both.
+The budget holds provided the byte is in the fetch data register by cycle P:
 
 ================================  ====================  =======================================
 step                              edge                  cycles from L
 ================================  ====================  =======================================
 address load; fetch read          E_A + s + m - 1       cycle L
 presented
-access edge (macro takes the      E_A + s + m           end of L
+access register loads             E_A + s + m           end of L
+access edge (macro takes the      E_A + s + m + 1       end of L + 1
 read)
-idle edge (no access, SRAM bank)  E_A + s + m + 1       end of L + 1
-capture into the fetch data       E_A + s + m + 2       end of L + 2: 2T = 20.83 ns after the
+idle edge (no access, SRAM bank)  E_A + s + m + 2       end of L + 2
+capture into the fetch data       E_A + s + m + 3       end of L + 3: 2T = 20.83 ns after the
 register                                                access edge, against the macro's
                                                         clock-to-output of 8.70-9.11 ns at the
                                                         slow corner
-byte ready (READY)                                      from L + 3
+byte ready (READY)                                      from L + 4
 qualified PSEN fall               E_P + s + m - 1       P = L + d
-**needed**                                              **d >= 3**
+**needed**                                              **d >= 4**
 ================================  ====================  =======================================
 
 With E_A at most one period after ALE falls and E_P after PSEN falls, d > tLLPL / T - 1,
-so d >= 3 holds for any ``tLLPL`` of at least 3T = 31.25 ns, whatever s and m:
+so d >= 4 holds for any ``tLLPL`` of at least 4T = 41.67 ns, whatever s and m:
 
 ===============  ======================  =============  ================  =================
 host oscillator  tLLPL (tCLCL - 25)      d at least     needed            margin
 ===============  ======================  =============  ================  =================
-12 MHz           58.3 ns                 5              3                 2 cycles, 27 ns
-6 MHz            141.7 ns                13             3                 10 cycles, 110 ns
-1.2 MHz          808.3 ns                77             3                 74 cycles, 777 ns
+12 MHz           58.3 ns                 5              4                 1 cycle, 16 ns
+6 MHz            141.7 ns                13             4                 9 cycles, 100 ns
+1.2 MHz          808.3 ns                77             4                 73 cycles, 766 ns
 ===============  ======================  =============  ================  =================
 
-A PSEN that qualifies before the byte is ready (d < 3, outside every data sheet) is still
-served if it is still low at L + 3: DRIVE follows READY then, late but with the right byte
+A PSEN that qualifies before the byte is ready (d < 4, outside every data sheet) is still
+served if it is still low at L + 4: DRIVE follows READY then, late but with the right byte
 (Bad input).
 
 Host AC figures for program memory
@@ -350,15 +358,18 @@ Margin at 12 MHz
 ----------------
 
 All figures in ns; T = 10.42 ns. Configurations (``sync_stages``, ``min_strobe``): the
-default (2, 2) and the slowest legal (3, 4). Margins exclude pad and board delays. The
+default (2, 2) and the slowest legal pairs (2, 4) and (3, 3), each figure the worse of the
+two. Margins exclude pad and board delays and the block's port paths (the drive-start rows
+count whole clk_i cycles; the port paths add at most one period, Bus front end chapter,
+Read latency budget). The
 address capture at the ALE fall is the Bus front end's, with its margins (43 / 37 ns).
 
 +--------------------+------------------+--------------+----------------------+----------+----------+
-| instant            | block (2, 2)     | block (3, 4) | host figure          | margin   | margin   |
-|                    |                  |              |                      | (2, 2)   | (3, 4)   |
+| instant            | block (2, 2)     | block (2, 4),| host figure          | margin   | margin   |
+|                    |                  | (3, 3)       |                      | (2, 2)   | slowest  |
 +====================+==================+==============+======================+==========+==========+
-| byte ready before  | needs ALE to     | same         | tLLPL >= 58          | 27       | 27       |
-| the drive          | PSEN >= 3T = 31  |              |                      |          |          |
+| byte ready before  | needs ALE to     | same         | tLLPL >= 58          | 16       | 16       |
+| the drive          | PSEN >= 4T = 42  |              |                      |          |          |
 +--------------------+------------------+--------------+----------------------+----------+----------+
 | PSEN accepted      | if low > 31      | > 52         | tPLPH >= 215         | 183      | 162      |
 +--------------------+------------------+--------------+----------------------+----------+----------+
@@ -366,19 +377,19 @@ address capture at the ALE fall is the Bus front end's, with its margins (43 / 3
 | between fetches    |                  |              | ALE pulse: >= tLHLL  |          |          |
 |                    |                  |              | + tLLPL = 185        |          |          |
 +--------------------+------------------+--------------+----------------------+----------+----------+
-| drive start (code  | 42..52 after     | 73..83       | needed tPLIV <= 100  | 47       | 16       |
+| drive start (code  | 42..52 after     | 63..73       | needed tPLIV <= 100  | 47       | 27       |
 | byte valid,        | PSEN falls       |              | after PSEN falls     |          |          |
 | ``p0_oe_o`` high)  |                  |              |                      |          |          |
 +--------------------+------------------+--------------+----------------------+----------+----------+
-| drive start from   | <= 154 after the | <= 185       | needed tAVIV <= 267  | 112      | 81       |
+| drive start from   | <= 154 after the | <= 175       | needed tAVIV <= 267  | 112      | 92       |
 | the address, PSEN  | address (43 + 58 |              |                      |          |          |
 | at its earliest    | + 52)            |              |                      |          |          |
 +--------------------+------------------+--------------+----------------------+----------+----------+
-| drive start from   | <= 111 after ALE | <= 142       | needed tLLIV <= 183  | 72       | 41       |
+| drive start from   | <= 111 after ALE | <= 131       | needed tLLIV <= 183  | 72       | 52       |
 | ALE, PSEN at its   | falls            |              |                      |          |          |
 | earliest           |                  |              |                      |          |          |
 +--------------------+------------------+--------------+----------------------+----------+----------+
-| turnaround at PSEN | drive >= 42      | >= 73        | AD floated by PSEN   | 41       | 72       |
+| turnaround at PSEN | drive >= 42      | >= 62        | AD floated by PSEN   | 41       | 62       |
 | fall               | after PSEN falls |              | low: tPLAZ <= 0      |          |          |
 +--------------------+------------------+--------------+----------------------+----------+----------+
 | code hold at PSEN  | held until       | same         | tPXIX >= 0           | gate     | gate     |
@@ -392,9 +403,11 @@ address capture at the ALE fall is the Bus front end's, with its margins (43 / 3
 
 A PSEN later than its earliest moves the drive by the same amount, and the host's
 sampling instant is bounded by tPLIV from PSEN as well; the tPLIV row covers every PSEN
-position. The tightest figure is the 16 ns against tPLIV at (3, 4): at 12 MHz the board's
-pad, buffer and trace delays on PSEN and P0 together must stay below it; the default
-configuration leaves 47 ns.
+position. The tightest figures are the 16 ns of the byte-ready row, a whole cycle of
+``tLLPL`` that the access register's stage takes, and the 27 ns against tPLIV at the
+slowest legal pairs, of which the block's port paths may take up to one period (10.4 ns):
+at 12 MHz the board's pad, buffer and trace delays on PSEN and P0 together must stay below
+the rest; the default configuration leaves 47 ns before its port paths.
 
 At lower host rates every host figure grows with tCLCL and the block's figures stay the
 same:
@@ -403,12 +416,13 @@ same:
 host oscillator  tCLCL     tPLIV            margin   tAVIV            margin   tPXIZ         margin
                            (3 tCLCL - 150)           (5 tCLCL - 150)           (tCLCL - 20)
 ===============  ========  ===============  =======  ===============  =======  ============  ======
-12 MHz           83.3 ns   100 ns           16 ns    267 ns           81 ns    63 ns         52 ns
-6 MHz            166.7 ns  350 ns           266 ns   683 ns           331 ns   147 ns        136 ns
-1.2 MHz          833.3 ns  2350 ns          2266 ns  4017 ns          2331 ns  813 ns        802 ns
+12 MHz           83.3 ns   100 ns           27 ns    267 ns           92 ns    63 ns         52 ns
+6 MHz            166.7 ns  350 ns           277 ns   683 ns           342 ns   147 ns        136 ns
+1.2 MHz          833.3 ns  2350 ns          2277 ns  4017 ns          2342 ns  813 ns        802 ns
 ===============  ========  ===============  =======  ===============  =======  ============  ======
 
-Margins for the slowest legal configuration (3, 4); tAVIV with PSEN at its earliest.
+Margins for the slowest legal pairs (2, 4) and (3, 3), in whole clk_i cycles as above;
+tAVIV with PSEN at its earliest.
 
 SRAM bank: brio_sram_1p
 -----------------------
@@ -507,13 +521,16 @@ with bc, characterized at -55 C:
 capture flop's setup and the clock skew. So a read's data is taken at the second edge
 after its access edge, and the constraints give the paths through A_DOUT two cycles:
 
-- A read presented in cycle c is taken at the end of c; its data is captured at the end of
-  c + 2, by a register whose enable is active only then.
-- Cycle c + 1 presents no access to any bank (the *idle cycle* after a read). The
+- A read on the macro pins in cycle p is taken at the end of p, its access edge; its data
+  is captured at the end of p + 2, by a register whose enable is active only then.
+- Cycle p + 1 puts no access on any bank's pins (the *idle cycle* after a read). The
   datasheet's timing diagrams show A_DOUT holding its value through a no-operation cycle
   and changing only after the next read or write-through; what a plain write does to
-  A_DOUT is not documented, so no write is presented in the idle cycle either.
-- A write needs no idle cycle after it; a read or a write may be presented in c + 2.
+  A_DOUT is not documented, so no write is on the pins in the idle cycle either.
+- A write needs no idle cycle after it; a read or a write may be on the pins in p + 2.
+- As the arbiter presents each access one cycle before its pin cycle (p = c + 1), the same
+  rules hold for the cycles in which accesses are presented, and the capture of a read
+  presented in c is at the end of c + 3.
 - ``constraints.sdc`` gains ``set_multicycle_path -setup 2`` and ``-hold 1`` through the
   macros' A_DOUT pins, with this reason. The hold figures of up to 1.38 ns at the A_*
   inputs are for the flow's hold repair.
@@ -524,7 +541,7 @@ Wrapper ports:
 port           dir  width  meaning
 =============  ===  =====  ==============================================================
 ``clk_i``      in   1      clock
-``req_i``      in   1      an access is presented in this cycle
+``req_i``      in   1      an access is on the macro pins in this cycle
 ``we_i``       in   1      1 = write, 0 = read (with ``req_i``)
 ``addr_i``     in   12     word address
 ``wdata_i``    in   8      write data
@@ -599,7 +616,7 @@ Bounds, each also an assertion in ``brio_pmem``:
 - a fetch read is presented in every cycle L with a request, never in a read's idle cycle;
 - while BUSY only the self-test presents accesses, and never a fetch is requested;
 - a host write is presented at most 3 cycles after its commit W (W + 1 normally; W + 2
-  or W + 3 behind a read and its idle cycle);
+  or W + 3 behind a read and its idle cycle), and is on the macro pins one cycle later;
 - with EN = 0 a prefetch is presented in the first cycle with BUSY = 0, no read in the
   previous cycle and no write waiting; with EN = 1 it waits further while ALE's qualified level is
   high, at most the host's ALE high time plus qualification (every MOVX read of the data
@@ -608,6 +625,47 @@ Bounds, each also an assertion in ``brio_pmem``:
 
 The host's bus cycles never overlap, so in practice no two requesters meet. The arbiter is
 built and asserted for the cases that the timing excludes, not left to them.
+
+Access register
+~~~~~~~~~~~~~~~
+
+The arbiter's choice is combinational, from flops that ``rst_ni`` clears asynchronously:
+the requesters' pending bits, the pointer, the fetch and self-test state. Were the macro
+pins driven from it directly, ``rst_ni`` asserting between two clk_i edges would clear those
+flops one by one, each over its own untimed path, and the pins would pass through mixtures
+of the requesters before the next edge: A_MEN and A_WEN of bank 0 high for an instant with
+another bank's request still up, or an address mixed from a write's word and zeros. A word
+of another bank or another address would be written, bank 0's reset vector among them.
+
+So every macro input comes from one *access register* in the power-on domain, loaded at the
+end of each cycle with the arbiter's choice and driving the pins during the next:
+
+=============  ==================================  =========================================
+field          loads                               reset
+=============  ==================================  =========================================
+request        every cycle: an access presented    ``rst_ni``, asynchronous: 0
+               in this cycle
+write          with each presented access          none
+bank           with each presented access          none
+word address   with each presented access          none
+write data     with each presented access          none
+=============  ==================================  =========================================
+
+Bank b's A_MEN is the request flop AND (bank = b); A_WEN and A_REN are A_MEN AND write or
+AND NOT write (SRAM bank, wrapper tie-offs). The fields without reset are the house rule's
+one exception, for this reason: a reset must not move a macro's address or data between
+edges. Their contents matter only while the request flop is 1, which reset clears, so
+nothing relies on their initial value; they change only at clk_i edges, and only with a
+presented access. When ``rst_ni`` asserts between two edges, then:
+
+- no bank's A_ADDR or A_DIN changes before the next edge;
+- no bank's A_MEN, A_WEN or A_REN rises: the reset can only lower them;
+- the only access the reset can cut is the one on the pins in that cycle, the request flop
+  falling inside the macro's setup or hold window at its access edge; for a write that is
+  the word being written (Reset domains).
+
+The stage costs one cycle on every access, which the fetch budget absorbs (d >= 4 above);
+the arbiter's rules, stated for the presenting cycle, are unchanged.
 
 Loader
 ------
@@ -642,15 +700,15 @@ can delay the SRAM access by up to 2 cycles and a prefetch further (Port arbiter
 event in cycle t                      effect
 ====================================  ====================================================
 PMPTRL or PMPTRH write commits        pointer byte from t + 1; prefetch presented in t + 1,
-                                      captured at the end of t + 3; PMDATA reads the byte
-                                      at the new pointer from t + 4
+                                      captured at the end of t + 4; PMDATA reads the byte
+                                      at the new pointer from t + 5
 PMDATA write commits, served          SRAM write at the old pointer presented in t + 1;
                                       pointer + 1 from t + 1; prefetch presented in t + 2;
-                                      PMDATA reads the byte at the new pointer from t + 5
+                                      PMDATA reads the byte at the new pointer from t + 6
 PMDATA write commits, not served      nothing
 read done for PMDATA, served          pointer + 1 from t + 1; prefetch presented in t + 1;
-                                      PMDATA reads the next byte from t + 4
-self-test ends (BUSY reads 0 from t)  prefetch presented in t; PMDATA from t + 3
+                                      PMDATA reads the next byte from t + 5
+self-test ends (BUSY reads 0 from t)  prefetch presented in t; PMDATA from t + 4
 ====================================  ====================================================
 
 These latencies are far inside the host's bus timing: the next MOVX cannot latch its
@@ -693,24 +751,26 @@ C- and run up here. The elements follow each other without gaps: 15N cycles in a
   S + N + 1 + 3i for the i-th word of the element and writes it two cycles later; M2, M3
   and M4 follow from S + 4N + 1, S + 7N + 1 and S + 10N + 1; M5 reads its i-th word in
   S + 13N + 1 + 2i. The last read is presented in S + 15N - 1.
-- **Compare.** A read presented in cycle c is compared in cycle c + 2 with the element's
-  expected byte (00h for r0, FFh for r1). The first mismatch of the test sets FAIL and
-  loads PMTFAL, PMTFAH (word and bank), PMTFEL (element 1..5) and PMTFDAT (the byte read),
-  all reading the new values from c + 3. Later mismatches change nothing. The test always
-  runs to its end: its duration does not depend on its result.
-- **End.** The last compare is in S + 15N + 1. From S + 15N + 2: BUSY = 0, DONE = 1, and
-  FAIL stays as found. The array then holds 00h in every word that works.
+- **Compare.** A read presented in cycle c (on the pins in c + 1) is compared in cycle
+  c + 3 with the element's expected byte (00h for r0, FFh for r1). The first mismatch of
+  the test sets FAIL and loads PMTFAL, PMTFAH (word and bank), PMTFEL (element 1..5) and
+  PMTFDAT (the byte read), all reading the new values from c + 4. Later mismatches change
+  nothing. The test always runs to its end: its duration does not depend on its result.
+- **End.** The last compare is in S + 15N + 2. From S + 15N + 3: BUSY = 0, DONE = 1, and
+  FAIL stays as found. The array then holds 00h in every word that works. BUSY is high
+  for 15N + 2 cycles: the 15N cycles of the schedule, the start's cycle S + 1 being the
+  first of them, and two more for the last read's pin cycle and compare.
 - **While BUSY**: EN reads 0 and a write of EN = 1 is ignored (the rest of the PMCTL write
   takes effect); the data port is not served; pointer writes take effect and their
   prefetch waits for the end; a new start is refused.
 
 ==========  ========  ====================  ===================  ==================
-banks       N words   BUSY high (15N + 1    time at 96 MHz       accesses (10N)
+banks       N words   BUSY high (15N + 2    time at 96 MHz       accesses (10N)
                       clk_i cycles)
 ==========  ========  ====================  ===================  ==================
-1           4096      61,441                640.0 us             40,960
-2           8192      122,881               1.280 ms             81,920
-4           16384     245,761               2.560 ms             163,840
+1           4096      61,442                640.0 us             40,960
+2           8192      122,882               1.280 ms             81,920
+4           16384     245,762               2.560 ms             163,840
 ==========  ========  ====================  ===================  ==================
 
 March C- detects every stuck-at, transition and address-decoder fault and the unlinked
@@ -727,18 +787,23 @@ state                                            domain       reset by
 ===============================================  ===========  ================================
 PMCTL, pointer, buffer, pending write and        power-on     ``rst_ni`` only; a host RST
 prefetch, self-test engine and results, the                   leaves them, so a host can load
-port arbiter                                                  code, enable and reset into it
+port arbiter, access register's request flop                  code, enable and reset into it
 fetch state machine, fetch drive and select      core         ``rst_ni`` or a host RST: a
 flops, fetch data register, PSEN filter (in the               fetch is cut at once and
 bus front end)                                                ``p0_oe_o`` falls
+access register's write, bank, word and data     none         no reset; they change only at
+fields                                                        clk_i edges (Access register)
 SRAM contents                                    none         no reset; undefined after
                                                               power-on
 ===============================================  ===========  ================================
 
 The SRAM keeps its contents across ``rst_ni`` and a host RST while powered, except the word
-being written if ``rst_ni`` asserts in the cycle of a write (the asynchronous reset drops
-A_MEN inside the macro's setup window). After power-on software must load or test before
-it enables fetches.
+being written if ``rst_ni`` asserts in the cycle of a write (the cycle the write is on the
+macro pins: the asynchronous reset of the access register's request flop can drop A_MEN
+inside the macro's setup or hold window). No other word can change, as the macro's
+address and data change only at clk_i edges (Access register). A host RST leaves the
+access register alone: a fetch read already on the pins completes, and its byte is not
+taken. After power-on software must load or test before it enables fetches.
 
 After a host RST the core leaves reset within 2 ``sync_stages`` + 2 cycles of RST falling
 (83 ns at ``sync_stages`` = 3; Clocking and reset chapter), before the host's first fetch
@@ -771,9 +836,9 @@ offset  register  bits 7 .. 0                                 reset  access
 - **WP** (PMCTL bit 1): data-port writes are ignored.
 - **PMDATA** reads FFh while BUSY or with the pointer outside the window. After the
   power-on reset the buffer holds 00h; the reset-pending prefetch is presented in cycle 1,
-  the second cycle out of reset, so that no bank sees an access while ``rst_ni`` holds or
-  at its release edge; from cycle 4 PMDATA reads the byte at 0000h, undefined until
-  loaded, when 0000h is in the window.
+  the second cycle out of reset, and is on the pins in cycle 2, so that no bank sees an
+  access while ``rst_ni`` holds or at its release edge; from cycle 5 PMDATA reads the byte
+  at 0000h, undefined until loaded, when 0000h is in the window.
 - **BUSY**: the self-test runs. **DONE**: a test has run to its end since the last start
   (or since reset: 0). **FAIL**: the running or last test found a mismatch; it sets in the
   test, the cycle after the first failing compare. **REFUSED**: the last START write was
@@ -839,8 +904,8 @@ Bad input
 | PSEN already low at the   | not served                               | fetch request        |
 | address load              |                                          |                      |
 +---------------------------+------------------------------------------+----------------------+
-| PSEN less than 3T after   | served late if PSEN is still low at L +  | fetch state machine  |
-| ALE (d < 3)               | 3: the drive follows the byte, beyond    |                      |
+| PSEN less than 4T after   | served late if PSEN is still low at L +  | fetch state machine  |
+| ALE (d < 4)               | 4: the drive follows the byte, beyond    |                      |
 |                           | the latency target                       |                      |
 +---------------------------+------------------------------------------+----------------------+
 | two PSEN pulses after one | the first is served, the second is not   | fetch state machine  |
@@ -870,8 +935,9 @@ Bad input
 | host RST during a fetch   | drive off at once; registers, SRAM and a | core reset           |
 | or the self-test          | running test unaffected                  |                      |
 +---------------------------+------------------------------------------+----------------------+
-| ``rst_ni`` during a write | the word being written may be corrupted; | power-on reset       |
-| or the self-test          | the test stops, BUSY = 0, DONE = 0       |                      |
+| ``rst_ni`` during a write | the word being written may be corrupted, | power-on reset;      |
+| or the self-test          | no other word; the test stops, BUSY = 0, | access register      |
+|                           | DONE = 0                                 |                      |
 +---------------------------+------------------------------------------+----------------------+
 | xtal_i stops              | nothing: the emulator uses no tick       | --                   |
 +---------------------------+------------------------------------------+----------------------+
@@ -883,8 +949,8 @@ Implementation
 module                            job
 ================================  =========================================================
 ``brio_pmem``                     registers 80h-8Fh, loader, read buffer, port arbiter,
-                                  bank multiplexer and the read capture enables; its
-                                  assertions
+                                  access register, bank decode and multiplexer and the
+                                  read capture enables; its assertions
 ``brio_pmem_fetch``               fetch request, state machine, drive and select flops,
                                   fetch data register (core domain)
 ``brio_pmem_march``               March C- address and element sequencer, compare, first-
@@ -897,7 +963,8 @@ module                            job
 - ``brio_pmem`` takes two resets, ``por_rst_n`` for its registers and ``core_rst_n`` for
   ``brio_pmem_fetch``, as ``brio_rstsup`` takes the power-on reset and sees the core's.
 - One *read bank* register, loaded with every read's bank at its access edge, selects the
-  A_DOUT that the capture at c + 2 takes; reads are at least two cycles apart, so it holds.
+  A_DOUT that the capture two edges later takes; reads are at least two cycles apart, so it
+  holds.
 - ``brio_pkg`` gains ``brio_pmem_cfg_t`` in ``brio_cfg_t``, ``read_done`` in
   ``brio_sfr_req_t``, the fetch bus and fetch response structs, the offsets 80h-89h and
   F8h-FFh, the bit positions above, the block ID 42h and release 02h, the legal ``banks``
@@ -917,17 +984,18 @@ module                            job
 - Assertions in ``brio_pmem`` beside the arbiter bounds: at most one access presented per
   cycle; no access in the cycle after a read (also in the model); the pointer changes only
   at a pointer write or a served data-port access; BUSY only while EN = 0; BUSY high for
-  exactly 15N + 1 cycles from an accepted start. In ``brio_pmem_fetch``: the fetch drive
+  exactly 15N + 2 cycles from an accepted start; the macro pins are the access register's
+  (the pins of cycle c + 1 are the access presented in c). In ``brio_pmem_fetch``: the fetch drive
   flop only in DRIVE and only with select; DRIVE entered only from READY with PSEN
   qualified low and RD and WR qualified high; the fetch data register changes only at the
-  end of WAIT2. In ``brio_bus_fe``: ``p0_oe_o`` only with WR high and exactly one of RD and
+  end of WAIT3. In ``brio_bus_fe``: ``p0_oe_o`` only with WR high and exactly one of RD and
   PSEN low; read drive and fetch drive never together; ``read_done`` one cycle, only after
   the qualified RD rise of an accepted read, never with a write commit.
 
 Targets to measure, once built: the fetch latency from the ``psen_ni`` fall at the pin to
 ``p0_oe_o`` high with the code byte on ``p0_ad_o``, on every fetch at 1.2, 6 and 12 MHz in
 the default and the slowest legal configuration, worst case printed and failed above 8
-cycles; the self-test's BUSY duration against 15N + 1 for 1, 2 and 4 banks.
+cycles; the self-test's BUSY duration against 15N + 2 for 1, 2 and 4 banks.
 
 Host-side assumptions
 ---------------------

@@ -96,7 +96,10 @@ Reads
   read combine's answer for the latched offset in every cycle (FFh for an unimplemented
   offset; the page plays no part in this). At read acceptance it loads for the last time and then
   holds until the qualified RD rises: a running timer or an arriving serial frame cannot
-  change the byte under the host's sampling edge. ``p0_ad_o`` is this register.
+  change the byte under the host's sampling edge. ``p0_ad_o`` is this register. It loads
+  again at the end of the cycle after the rise's cycle (the first with the qualified RD
+  high), so ``p0_ad_o`` follows from the second cycle after the rise; after a void read
+  likewise, counted from the first cycle with the other strobe's qualified level low.
   Reset value FFh.
 - **Drive flop.** Sets at read acceptance; clears at the qualified RD rise, when the read
   becomes void, and at core reset.

@@ -65,7 +65,8 @@ the address is still held.
 - An ALE pulse shorter than ``min_strobe`` samples is ignored and the previous address is
   kept. A short low glitch inside an ALE pulse is ignored in the same way.
 - From core reset until the first qualified ALE fall the latched address is *invalid*
-  and no access is accepted. This keeps a strobe that was already low when reset released
+  and no access is accepted; it resets to 0000h, so until then the read-data register
+  follows offset 00h. This keeps a strobe that was already low when reset released
   from becoming an access to a stale address.
 
 Access sequencing

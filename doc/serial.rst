@@ -144,8 +144,9 @@ Mode 0 is half duplex
 ~~~~~~~~~~~~~~~~~~~~~
 
 One shift register serves both directions. An SBUF write while a mode 0 transmission or
-reception is in progress is ignored; a reception start condition met while a transmission is
-in progress is ignored (the host must start the reception again after TI). "In progress"
+reception is in progress is ignored; a reception start condition met while a transmission or
+a reception is in progress is ignored (the host must start the reception again once the frame
+in progress has ended, after TI for a transmission). "In progress"
 runs from the start event's commit cycle up to and including the cycle of the S6P2 tick of
 C8.
 

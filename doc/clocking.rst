@@ -180,15 +180,25 @@ the core), and releases 2s to 2s + 1 periods after RST falls. An osc edge pulse 
 cycle of core reset, cycle F + 2s - 1, makes no tick: the tick flops are still held at the
 release edge. The first tick after the release starts S1P1.
 
-================================  ==============================================================
-RST high for                      effect
-================================  ==============================================================
-more than 24 oscillator periods   core reset, held while RST is high
-fewer than 23 oscillator periods  nothing
-between 23 and 24 periods         depends on the pulse's phase against the xtal_i edges
-any time, with xtal_i stopped     nothing: without ticks the pulse cannot be timed. A core reset
-                                  already asserted still releases when RST falls.
-================================  ==============================================================
+What a RST pulse does, by the table above (T = one clk_i period). The reset bound is the
+requirements' two machine cycles (24 oscillator periods) to within the one clk_i period with
+which an asynchronous pin is sampled. A pulse holds 24 xtal_i rises whenever it lasts 24
+oscillator periods or more, and may when it lasts over 23, by its phase against the xtal_i
+edges; sampling RST and xtal_i on clk_i edges moves each bound by up to T. At 12, 6 and
+1.2 MHz, whose oscillator periods are whole numbers of clk_i periods, the bounds stay at 23
+and 24 periods: a pulse of 23 periods or less does nothing, one of 24 or more resets.
+
+=========================================  ======================================================
+RST high for                               effect
+=========================================  ======================================================
+24 oscillator periods + T or more          core reset, held while RST is high
+fewer than 23 oscillator periods - T       nothing
+from 23 periods - T up to 24 periods + T   depends on the pulse's phase against the xtal_i and
+                                           clk_i edges
+any time, with xtal_i stopped              nothing: without ticks the pulse cannot be timed. A
+                                           core reset already asserted still releases when RST
+                                           falls.
+=========================================  ======================================================
 
 The RST detector itself is in the power-on domain, so it keeps counting across the core
 reset it causes. During a core reset, outputs take their reset values at once

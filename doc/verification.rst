@@ -10,12 +10,12 @@ below records results.
 =====================  ========================================================  ============
 target                 what it runs                                              in CI
 =====================  ========================================================  ============
-``make lint``          Verilator ``-Wall`` on six configurations, slang, the     yes
-                       Verible format check
+``make lint``          Verilator ``-Wall`` and slang on eleven configurations,   yes
+                       the Verible format check
 ``make test``          every run of the test lists and the sigrok-cli check,     yes
                        on benches built with coverage (below)
-``make elab``          623 configurations in crossed sets through               yes
-                       ``read_slang``, and the range refusals
+``make elab``          the crossed configuration sets of *Configurations*        yes
+                       through ``read_slang``, and the range refusals
 ``make formal``        66 SymbiYosys tasks over the units (*Formal*)             yes
 ``make coverage``      ``make test``, then the merged data against the targets   yes
                        (*Coverage*)

@@ -385,8 +385,7 @@ The bus front end, the read combine and brio_irq are always built. An elaboratio
 check stops the build when ``sync_stages`` or ``min_strobe`` is outside its legal range
 (see *Bus front end*, read latency budget, for why ``min_strobe`` stops at 4), with the
 supervisor built when one of its fields is outside its range, and with the emulator built
-when ``base`` or ``banks`` is. While the emulator and the port extensions are not yet
-built, their interface units stop elaboration whenever CFG asks for them.
+when ``base`` or ``banks`` is.
 
 A unit that is not built is not instantiated. Its effect on what the host sees (writes to
 its offsets are ignored):

@@ -63,7 +63,8 @@ offset  register  unit     bits 7 .. 0                               reset  acce
 P0 to P3 exist where ``port_en[3:0]`` builds them, as in release 1. P4 to P7, the eight-port
 expander, exist where ``port_en[7:4]`` builds them (*Ports*, Eight-port expander); their
 groups lie clear of Timer 2 (48h, 4Ah-4Dh). Their RTL is the release-1 port unit; the
-reference model and the tests do not cover them yet.
+reference model covers them, and the top tests run on eight-port configurations
+(*Verification*, Port extension tests).
 
 Extension space
 ---------------

@@ -65,7 +65,8 @@ the address is still held.
 - An ALE pulse shorter than ``min_strobe`` samples is ignored and the previous address is
   kept. A short low glitch inside an ALE pulse is ignored in the same way.
 - From core reset until the first qualified ALE fall the latched address is *invalid*
-  and no access is accepted. This keeps a strobe that was already low when reset released
+  and no access is accepted; it resets to 0000h, so until then the read-data register
+  follows offset 00h. This keeps a strobe that was already low when reset released
   from becoming an access to a stale address.
 
 Access sequencing
@@ -96,7 +97,10 @@ Reads
   read combine's answer for the latched offset in every cycle (FFh for an unimplemented
   offset; the page plays no part in this). At read acceptance it loads for the last time and then
   holds until the qualified RD rises: a running timer or an arriving serial frame cannot
-  change the byte under the host's sampling edge. ``p0_ad_o`` is this register.
+  change the byte under the host's sampling edge. ``p0_ad_o`` is this register. It loads
+  again at the end of the cycle after the rise's cycle (the first with the qualified RD
+  high), so ``p0_ad_o`` follows from the second cycle after the rise; after a void read
+  likewise, counted from the first cycle with the other strobe's qualified level low.
   Reset value FFh.
 - **Drive flop.** Sets at read acceptance; clears at the qualified RD rise, when the read
   becomes void, and at core reset.

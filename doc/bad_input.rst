@@ -89,7 +89,9 @@ it. Test names are those of *Verification*; unit-bench tests are marked (unit).
 | host RST pulse       | nothing                      | brio_reset_ctrl    | ``rst_host_short``     |
 | shorter than 23      |                              |                    | (unit),                |
 | oscillator periods   |                              |                    | ``host_rst_short``,    |
-|                      |                              |                    | ``host_rst_phase``     |
+| less one clk_i       |                              |                    | ``host_rst_phase``     |
+| period (Clocking and |                              |                    |                        |
+| reset)               |                              |                    |                        |
 +----------------------+------------------------------+--------------------+------------------------+
 | rst_ni or host RST   | outputs return to reset      | brio_reset_ctrl;   | ``reset_mid_access``,  |
 | during an access or  | values at once (``p0_oe_o``  | core reset of      | ``uart_reset_frame``   |

@@ -992,7 +992,7 @@ module                            job
   PSEN low; read drive and fetch drive never together; ``read_done`` one cycle, only after
   the qualified RD rise of an accepted read, never with a write commit.
 
-Targets to measure, once built: the fetch latency from the ``psen_ni`` fall at the pin to
+Targets, measured by the emulator's tests (Verification chapter): the fetch latency from the ``psen_ni`` fall at the pin to
 ``p0_oe_o`` high with the code byte on ``p0_ad_o``, on every fetch at 1.2, 6 and 12 MHz in
 the default and the slowest legal configuration, worst case printed and failed above 8
 cycles; the self-test's BUSY duration against 15N + 2 for 1, 2 and 4 banks.

@@ -300,8 +300,10 @@ test                       bench             checks                             
 ``rst_host_no_xtal``       tb_reset_ctrl     no osc edges: RST does nothing; a core reset    1
                                              already asserted releases when RST falls
 ``rst_host_pins``          tb_reset_ctrl     pulses at every phase against xtal_i at the     1, 2
-                                             pins: fewer than 23 periods never reset, more
-                                             than 24 always, at the expected clk_i edge
+                                             pins at 12 MHz (whole clk_i periods, so the
+                                             bounds are exact): fewer than 23 periods never
+                                             reset, more than 24 always, at the expected
+                                             clk_i edge
 ``rst_por_async``          tb_reset_ctrl     ``rst_ni`` at random instants, host RST in any  1, 2
                                              state: both resets assert at once, release at
                                              the ``sync_stages``-th edge, the detector

@@ -104,7 +104,8 @@ $(BUILD)/top_%/Vtb_top: $(RTL_FILES) $(TOP_BENCH)
 	  || { tail -40 $(@D).build.log; exit 1; }
 
 # elab elaborates sets of configurations, each every combination of its value lists (NAME=v,...
-# with NAME a parameter of tests/elab/brio_ports_cfg.sv; the others at their defaults):
+# with NAME a parameter of tests/elab/brio_ports_cfg.sv, or NAME:NAME=v:v,... for pairs of
+# values that go together; the others at their defaults):
 # - units: every combination of the unit fields, has_t01 x has_t2 x has_uart x rstsup x
 #   portx.modes x portx.pcint x pmem.banks, with the default four ports;
 # - units_wide: every combination of the release-2 units with a sparse eight-port set (P7,
@@ -116,16 +117,23 @@ $(BUILD)/top_%/Vtb_top: $(RTL_FILES) $(TOP_BENCH)
 # - bus: every legal (sync_stages, min_strobe) pair with and without the emulator's PSEN path,
 #   the supervisor and the port modes;
 # - window: the emulator's window unaligned, at the top of the code space, and one bank at Fh.
-# Every combination of the unit fields builds; the full product with 20 port sets and 6 bus
-# pairs would be 30720 configurations. The expected count is the sum of the sets' products; the
-# ranges come from brio_pkg.
+# Every combination of the unit fields builds; the full product with 20 port sets and 5 bus
+# pairs would be 25600 configurations. The expected count is the sum of the sets' products; the
+# ranges and the read-latency budget come from brio_pkg.
 pkg_int = $(shell sed -n 's/^ *localparam int unsigned $(1) = \([0-9]*\);.*/\1/p' rtl/brio_pkg.sv)
-pkg_range = $(shell seq -s, $(call pkg_int,$(1)_MIN) $(call pkg_int,$(1)_MAX))
 comma := ,
 # Bank counts: 0 (not built) and the powers of two up to the maximum.
 PMEM_BANK_COUNTS := $(shell n=1; echo -n 0; while [ $$n -le $(call pkg_int,PMEM_BANKS_MAX) ]; \
   do echo -n ,$$n; n=$$((n * 2)); done)
 PMEM_TOP_BASE := $(shell echo $$(( $(call pkg_int,PMEM_WINDOWS) - $(call pkg_int,PMEM_BANKS_MAX) )))
+# The legal (sync_stages, min_strobe) pairs as s:m: each in its range, and s + m + 1 within the
+# read-latency target less the periods kept for the port paths (Bus front end, Read latency
+# budget).
+ELAB_BUS_PAIRS := $(shell for s in $$(seq $(call pkg_int,SYNC_STAGES_MIN) $(call pkg_int,SYNC_STAGES_MAX)); do \
+  for m in $$(seq $(call pkg_int,MIN_STROBE_MIN) $(call pkg_int,MIN_STROBE_MAX)); do \
+    [ $$(( s + m + 1 + $(call pkg_int,PORT_PATH_CYCLES) )) -le $(call pkg_int,READ_LATENCY_MAX) ] \
+      && echo $$s:$$m; \
+  done; done | paste -sd,)
 ELAB_PORTS_R1 := $(shell seq -s, 1 15)
 ELAB_PORTS_WIDE := 0xFF,0x90,0xA1,0x10,0x80
 UNIT_FLAGS := HAS_T01=0,1 HAS_T2=0,1 HAS_UART=0,1
@@ -136,8 +144,7 @@ ELAB_SETS := units $(UNIT_FLAGS) HAS_RSTSUP=0,1 $(PORTX_FLAGS) PMEM_BANKS=$(PMEM
   ports_x PORT_EN=$(ELAB_PORTS_R1),$(ELAB_PORTS_WIDE) $(PORTX_FLAGS); \
   ports_x_bare PORT_EN=$(ELAB_PORTS_R1),$(ELAB_PORTS_WIDE) $(PORTX_FLAGS) HAS_T01=0 HAS_T2=0 \
   HAS_UART=0; \
-  bus SYNC_STAGES=$(call pkg_range,SYNC_STAGES) MIN_STROBE=$(call pkg_range,MIN_STROBE) \
-  PMEM_BANKS=0,1 HAS_RSTSUP=0,1 PORTX_MODES=0,1; \
+  bus SYNC_STAGES:MIN_STROBE=$(ELAB_BUS_PAIRS) PMEM_BANKS=0,1 HAS_RSTSUP=0,1 PORTX_MODES=0,1; \
   window PMEM_BANKS=$(subst 0$(comma),,$(PMEM_BANK_COUNTS)) PMEM_BASE=1,$(PMEM_TOP_BASE); \
   window_top PMEM_BANKS=1 PMEM_BASE=$(shell echo $$(( $(call pkg_int,PMEM_WINDOWS) - 1 )))
 SRAM_CELL := RM_IHPSG13_1P_4096x8_c3_bm_bist
@@ -181,9 +188,12 @@ elab-configs:
 	    done; exit 1; }
 
 # Each refusal case must stop read_slang and Verilator with the design's own message: one step
-# outside the sync_stages and min_strobe ranges (brio_ports.sv), bank counts of 3 and 8, and a
-# window past the top of the code space (brio_pmem.sv). An exit for any other reason (missing
-# file, crash) fails this check. A case is NAME=value[,NAME=value]|message.
+# outside the sync_stages and min_strobe ranges and the pair (3, 4), both in range but over the
+# read-latency budget (brio_ports.sv), bank counts of 3 and 8, and a window past the top of the
+# code space (brio_pmem.sv). An exit for any other reason (missing file, crash) fails this
+# check. A case is NAME=value[,NAME=value]|message.
+ELAB_BUS_REFUSALS := \
+  "SYNC_STAGES=3,MIN_STROBE=4|brio_ports: CFG.sync_stages + CFG.min_strobe + 1 exceeds 7 clk_i cycles"
 pmem_bank_text := $(shell echo "$(PMEM_BANK_COUNTS)" | sed -e 's/,/, /g; s/\(.*\), /\1 and /')
 ELAB_PMEM_REFUSALS := \
   "PMEM_BANKS=3|brio_pmem: CFG.pmem.banks is 3, the legal values are $(pmem_bank_text)" \
@@ -199,7 +209,7 @@ elab-limits:
 	    cases+=("$$param=$$value|brio_ports: CFG.$$field is $$value, the legal range is $$low to $$high"); \
 	  done; \
 	done; \
-	cases+=($(ELAB_PMEM_REFUSALS)); \
+	cases+=($(ELAB_BUS_REFUSALS) $(ELAB_PMEM_REFUSALS)); \
 	for refusal in "$${cases[@]}"; do \
 	  IFS='|' read -r overrides text <<< "$$refusal"; \
 	  yosys_args=; verilator_args=; \

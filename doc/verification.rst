@@ -212,7 +212,7 @@ name               ``CFG``                                       runs
                                                                  ``rstsup_swrst``, ``rstsup_random``
 =================  ============================================  ==================================
 
-``make elab`` reads the design through Yosys ``read_slang`` in 623 configurations, in sets
+``make elab`` reads the design through Yosys ``read_slang`` in 615 configurations, in sets
 that are each crossed in full; the expected count is the sum of the sets' products, compared
 with the run set by set, and the target fails unless every configuration ran:
 
@@ -227,7 +227,7 @@ ports           120    the 15 release-1 port sets with the 8 release-1 unit comb
 ports_x         80     those 15 sets and FFh, 90h, A1h, 10h, 80h, with every port-extension
                        combination, all release-1 units built
 ports_x_bare    80     the same, no release-1 unit built
-bus             48     every legal (``sync_stages``, ``min_strobe``) pair with ``pmem.banks``
+bus             40     every legal (``sync_stages``, ``min_strobe``) pair with ``pmem.banks``
                        0 and 1, the supervisor and ``portx.modes``
 window          7      1, 2 and 4 banks at base 1h and Ch, one bank at Fh
 ==============  =====  =====================================================================
@@ -236,10 +236,10 @@ The SRAM macro is read once as a black box from its Liberty file under ``$PDK_RO
 target stops if the file is missing), and every emulator configuration must hold exactly
 ``pmem.banks`` macros. Each configuration fails on a latch, a combinational loop, or an
 undriven or multiply driven net. The target then checks refusals, one value at a time:
-``sync_stages`` 1 and 4, ``min_strobe`` 1 and 5, ``pmem.banks`` 3 and 8, and 4 banks at base
-Dh (a window past FFFFh): ``read_slang`` and Verilator ``--lint-only`` must each stop with
-the design's own message, and a tool that stops without it (a missing file, a crash,
-another error first) fails the check.
+``sync_stages`` 1 and 4, ``min_strobe`` 1 and 5, the pair (3, 4) over the read-latency
+budget, ``pmem.banks`` 3 and 8, and 4 banks at base Dh (a window past FFFFh): ``read_slang``
+and Verilator ``--lint-only`` must each stop with the design's own message, and a tool that
+stops without it (a missing file, a crash, another error first) fails the check.
 
 ``make lint`` runs Verilator ``-Wall`` and slang ``-Wextra -Werror`` on the default and on ten
 more configurations: port 0 alone with nothing else; ports 1 and 3 with Timer 2 and the

@@ -5,15 +5,25 @@
 yosys -import
 
 # ELAB_SETS: sets separated by ';', each a name and words NAME=v1,v2,... naming parameters of
-# brio_ports_cfg; a set is every combination of its lists, the other parameters at default.
+# brio_ports_cfg, or NAME:NAME=v:v,... whose values go together in pairs; a set is every
+# combination of its lists, the other parameters at default.
 proc expand {fields} {
   set configs [list {}]
   foreach field $fields {
-    lassign [split $field =] name values
+    lassign [split $field =] names values
+    set names [split $names :]
     set next {}
     foreach config $configs {
       foreach value [split $values ,] {
-        lappend next [concat $config [list $name [expr {$value}]]]
+        set parts [split $value :]
+        if {[llength $parts] != [llength $names]} {
+          error "elab: $field: value $value does not give one part for each of $names"
+        }
+        set entry $config
+        foreach name $names part $parts {
+          lappend entry $name [expr {$part}]
+        }
+        lappend next $entry
       }
     }
     set configs $next

@@ -35,19 +35,20 @@ ifneq ($(shell command -v ccache),)
 export OBJCACHE := ccache
 export CCACHE_DIR := $(abspath $(BUILD))/ccache
 endif
-# Configurations linted beside the default: the smallest build, the slowest strobe path, the
-# supervisor with its default times and with its shortest times and the watchdog locked, the
-# program-memory emulator with one bank, all eight ports with both port extensions, a sparse
-# eight-port set (P7 and P4), the port extensions with no port and no timer, and every
-# extension unit at once with four banks and the slowest strobe path. Verilator and slang
-# both lint each of them.
+# Configurations linted beside the default: the smallest build, one of the two slowest legal
+# strobe paths (sync_stages 3, min_strobe 3), the supervisor with its default times and with
+# its shortest times and the watchdog locked, the program-memory emulator with one bank, all
+# eight ports with both port extensions, a sparse eight-port set (P7 and P4), the port
+# extensions with no port and no timer, and every extension unit at once with four banks and
+# the other slowest legal strobe path (sync_stages 2, min_strobe 4). Verilator and slang both
+# lint each of them.
 LINT_CONFIGS := "-GPORT_EN=1 -GHAS_T01=0 -GHAS_T2=0 -GHAS_UART=0" \
-  "-GPORT_EN=10 -GHAS_T01=0 -GHAS_T2=1 -GHAS_UART=1 -GSYNC_STAGES=3 -GMIN_STROBE=4" \
+  "-GPORT_EN=10 -GHAS_T01=0 -GHAS_T2=1 -GHAS_UART=1 -GSYNC_STAGES=3 -GMIN_STROBE=3" \
   "-GHAS_T01=1 -GHAS_T2=0 -GHAS_UART=1 -GPAGE=66" "-GHAS_RSTSUP=1" \
   "-GHAS_RSTSUP=1 -GRSTSUP_TICK_CYCLES=2 -GRSTSUP_HOLD_TICKS=1 -GRSTSUP_DEBOUNCE_TICKS=1 -GRSTSUP_OSC_TIMEOUT_TICKS=96 -GRSTSUP_WDT_LOCKED=1" \
   "-GPMEM_BANKS=1 -GPMEM_BASE=0" "-GPORT_EN=255 -GPORTX_MODES=1 -GPORTX_PCINT=1" \
   "-GPORT_EN=144" "-GPORT_EN=0 -GPORTX_MODES=1 -GPORTX_PCINT=1 -GHAS_T01=0 -GHAS_T2=0 -GHAS_UART=0" \
-  "-GPORT_EN=161 -GPMEM_BANKS=4 -GPMEM_BASE=12 -GHAS_RSTSUP=1 -GPORTX_MODES=1 -GPORTX_PCINT=1 -GSYNC_STAGES=3 -GMIN_STROBE=4"
+  "-GPORT_EN=161 -GPMEM_BANKS=4 -GPMEM_BASE=12 -GHAS_RSTSUP=1 -GPORTX_MODES=1 -GPORTX_PCINT=1 -GSYNC_STAGES=2 -GMIN_STROBE=4"
 
 .PHONY: all lint lint-verilator lint-slang lint-format test benches elab clean
 .PHONY: elab-configs elab-limits

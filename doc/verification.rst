@@ -243,12 +243,12 @@ stops without it (a missing file, a crash, another error first) fails the check.
 
 ``make lint`` runs Verilator ``-Wall`` and slang ``-Wextra -Werror`` on the default and on ten
 more configurations: port 0 alone with nothing else; ports 1 and 3 with Timer 2 and the
-serial port at (3, 4); no Timer 2 at page 42h; the reset supervisor built at its default
+serial port at (3, 3); no Timer 2 at page 42h; the reset supervisor built at its default
 times; the supervisor at its shortest times (``tick_cycles`` 2, hold and debounce of one
 tick, the oscillator timeout of 96 ticks) with the watchdog locked; the emulator with one
 bank; all eight ports with both port extensions; the sparse set P7 and P4; the port
 extensions with no port and no timer; and every extension unit at once with four banks at
-base Ch, the ports A1h and (3, 4). Verible checks the format of every SystemVerilog file.
+base Ch, the ports A1h and (2, 4). Verible checks the format of every SystemVerilog file.
 
 Test list
 ---------

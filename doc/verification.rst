@@ -197,9 +197,9 @@ name               ``CFG``                                       runs
                    address register's reset value lies inside    ``strobe_before_ale``
                    the page
 ``slow_sync``      page FFh, all ports and units,                bus suite, ``th_write_overflow``,
-                   ``sync_stages`` 3, ``min_strobe`` 4: the      ``timer01_modes``,
+                   ``sync_stages`` 3, ``min_strobe`` 3: a        ``timer01_modes``,
                    slowest legal front end, read latency up to   ``timer2_collision``,
-                   8 cycles                                      ``timer2_modes``, ``uart_mode0``,
+                   7 cycles                                      ``timer2_modes``, ``uart_mode0``,
                                                                  ``uart_mode1``,
                                                                  ``uart_ri_collision``,
                                                                  ``uart_ti_collision``,
@@ -1399,7 +1399,7 @@ name           ``CFG``                                         window
 =============  ==============================================  ================================
 ``pmem``       ``default`` with ``pmem.banks`` 4, ``base`` 0   0000h-3FFFh, four banks
 ``pmem_slow``  ``default`` with ``pmem.banks`` 1, ``base`` 1,  1000h-1FFFh, one bank, drive
-               ``sync_stages`` 3, ``min_strobe`` 4             up to 8 cycles after PSEN falls
+               ``sync_stages`` 2, ``min_strobe`` 4             up to 7 cycles after PSEN falls
 =============  ==============================================  ================================
 
 What the bench adds for the emulator:

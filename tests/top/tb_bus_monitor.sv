@@ -29,7 +29,8 @@ module tb_bus_monitor #(
   localparam real EDGE_TOLERANCE_NS = 0.01;
   localparam real LATENCY_BUDGET_NS = real'(LATENCY_BUDGET) * CLK_NS + EDGE_TOLERANCE_NS;
   // A read fails over the tighter of the target and the configuration's own worst case (Bus
-  // front end, read latency budget); they are equal only at sync_stages 3, min_strobe 4.
+  // front end, read latency budget); the budget keeps one period of the target for the port
+  // paths, so in every legal configuration the tighter is the configuration's own.
   localparam int LATENCY_BOUND = (LATENCY_BUDGET < LATENCY_LIMIT) ? LATENCY_BUDGET : LATENCY_LIMIT;
   localparam real LATENCY_BOUND_NS =
       (LATENCY_BUDGET_NS < LATENCY_LIMIT_NS) ? LATENCY_BUDGET_NS : LATENCY_LIMIT_NS;

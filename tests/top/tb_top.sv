@@ -76,6 +76,7 @@ module tb_top;
   };
   localparam string TB_CFG_NAME = "page00";
 `elsif TB_CFG_SLOW_SYNC
+  // One of the two slowest legal front ends, (3, 3); pmem_slow runs the other, (2, 4).
   localparam brio_cfg_t TB_CFG = '{
       page: 8'hFF,
       port_en: 4'b1111,
@@ -83,7 +84,7 @@ module tb_top;
       has_t2: 1'b1,
       has_uart: 1'b1,
       sync_stages: 3,
-      min_strobe: 4,
+      min_strobe: 3,
       rstsup: RSTSUP_CFG_DEFAULT,
       portx: PORTX_CFG_DEFAULT,
       pmem: PMEM_CFG_DEFAULT
@@ -231,14 +232,15 @@ module tb_top;
   };
   localparam string TB_CFG_NAME = "pmem";
 `elsif TB_CFG_PMEM_SLOW
-  // One bank at base 1 (window 1000h-1FFFh) behind the slowest legal front end.
+  // One bank at base 1 (window 1000h-1FFFh) behind a slowest legal front end, (2, 4): the
+  // longest PSEN qualification; slow_sync runs the other slowest pair, (3, 3).
   localparam brio_cfg_t TB_CFG = '{
       page: 8'hFF,
       port_en: 8'h0F,
       has_t01: 1'b1,
       has_t2: 1'b1,
       has_uart: 1'b1,
-      sync_stages: 3,
+      sync_stages: 2,
       min_strobe: 4,
       rstsup: RSTSUP_CFG_DEFAULT,
       portx: PORTX_CFG_DEFAULT,

@@ -193,7 +193,7 @@ mark  instant
 a, L  as for the read
 w     pin instant of the write data captured at acceptance (m to m + 1 T after WR falls)
 Q     write acceptance (qualified WR fall seen)
-C     commit: one-cycle write request after the qualified WR rise (at most 94 ns after WR
+C     commit: one-cycle write request after the qualified WR rise (at most 83 ns after WR
       rises); ``p0_oe_o`` stays low throughout
 ====  ======================================================================================
 
@@ -234,51 +234,54 @@ A15..8 on P2 is valid at least as long as A7..0 around the ALE fall and, with
 Margin at 12 MHz
 ----------------
 
-All figures in ns; T = 10.42 ns (clk_i). Two configurations (``sync_stages``,
-``min_strobe``): the default (2, 2) and the slowest legal one (3, 4). Margins exclude pad and
-board delays, a few nanoseconds against margins of tens.
+All figures in ns; T = 10.42 ns (clk_i). Configurations (``sync_stages``, ``min_strobe``):
+the default (2, 2) and the two slowest legal ones, (2, 4) and (3, 3), whose column gives the
+worse of the two at each instant: an instant that depends on m alone is worst at (2, 4),
+marked so; one that depends on s + m is the same for both. Margins exclude pad and board
+delays, a few nanoseconds against margins of tens.
 
-+--------------------+------------------+--------------+----------------------+----------+----------+
-| instant            | block (2, 2)     | block (3, 4) | host figure          | margin   | margin   |
-|                    |                  |              |                      | (2, 2)   | (3, 4)   |
-+====================+==================+==============+======================+==========+==========+
-| address capture    | 0..10 after ALE  | same         | valid tAVLL >= 43    | 43 / 37  | 43 / 37  |
-| (setup / hold)     | falls            |              | before, held tLLAX   |          |          |
-|                    |                  |              | >= 48 after          |          |          |
-+--------------------+------------------+--------------+----------------------+----------+----------+
-| offset latched,    | <= 52 after ALE  | <= 83        | tLLWL >= 200         | 147      | 116      |
-| before RD/WR low   | falls            |              |                      |          |          |
-+--------------------+------------------+--------------+----------------------+----------+----------+
-| RD/WR accepted     | if low > 31      | > 52         | tRLRH, tWLWH >= 400  | 368      | 347      |
-+--------------------+------------------+--------------+----------------------+----------+----------+
-| ALE accepted       | if high > 31     | > 52         | tLHLL >= 127         | 95       | 74       |
-+--------------------+------------------+--------------+----------------------+----------+----------+
-| write data capture | 21..31 after WR  | 42..52       | valid tQVWX >= 23    | 44 / 402 | 65 / 381 |
-| (setup / hold)     | falls            |              | before WR falls,     |          |          |
-|                    |                  |              | held tWHQX >= 33     |          |          |
-|                    |                  |              | after WR rises (>=   |          |          |
-|                    |                  |              | 433 after it fell)   |          |          |
-+--------------------+------------------+--------------+----------------------+----------+----------+
-| drive start        | 42..52 after RD  | 73..83       | needed tRLDV <= 252  | 199      | 168      |
-| (``p0_oe_o`` high, | falls            |              | after RD falls       |          |          |
-| data valid)        |                  |              |                      |          |          |
-+--------------------+------------------+--------------+----------------------+----------+----------+
-| turnaround at RD   | drive >= 42      | >= 73        | AD floated by RD     | 41       | 72       |
-| fall               | after RD falls   |              | low: tRLAZ <= 0      |          |          |
-+--------------------+------------------+--------------+----------------------+----------+----------+
-| data hold at RD    | held until       | same         | tRHDX >= 0           | gate     | gate     |
-| rise               | ``p0_oe_o``      |              |                      | delay    | delay    |
-|                    | falls            |              |                      |          |          |
-+--------------------+------------------+--------------+----------------------+----------+----------+
-| release at RD rise | < 10             | same         | float tRHDZ <= 97    | 86       | 86       |
-|                    | (constrained     |              |                      |          |          |
-|                    | path)            |              |                      |          |          |
-+--------------------+------------------+--------------+----------------------+----------+----------+
-| write commit vs    | commit <= 63,    | <= 94, >=    | tWHLH >= 43, tLHLL   | 149      | 149      |
-| next address       | next latch >=    | 243          | >= 127               |          |          |
-|                    | 212 after WR     |              |                      |          |          |
-|                    | rises            |              |                      |          |          |
-+--------------------+------------------+--------------+----------------------+----------+----------+
++--------------------+------------------+----------------+----------------------+----------+----------+
+| instant            | block (2, 2)     | slowest legal  | host figure          | margin   | margin   |
+|                    |                  | (2, 4), (3, 3) |                      | (2, 2)   | slowest  |
+|                    |                  |                |                      |          | legal    |
++====================+==================+================+======================+==========+==========+
+| address capture    | 0..10 after ALE  | same           | valid tAVLL >= 43    | 43 / 37  | 43 / 37  |
+| (setup / hold)     | falls            |                | before, held tLLAX   |          |          |
+|                    |                  |                | >= 48 after          |          |          |
++--------------------+------------------+----------------+----------------------+----------+----------+
+| offset latched,    | <= 52 after ALE  | <= 73          | tLLWL >= 200         | 147      | 127      |
+| before RD/WR low   | falls            |                |                      |          |          |
++--------------------+------------------+----------------+----------------------+----------+----------+
+| RD/WR accepted     | if low > 31      | > 52 (2, 4)    | tRLRH, tWLWH >= 400  | 368      | 347      |
++--------------------+------------------+----------------+----------------------+----------+----------+
+| ALE accepted       | if high > 31     | > 52 (2, 4)    | tLHLL >= 127         | 95       | 74       |
++--------------------+------------------+----------------+----------------------+----------+----------+
+| write data capture | 21..31 after WR  | 42..52 (2, 4)  | valid tQVWX >= 23    | 44 / 402 | 65 / 381 |
+| (setup / hold)     | falls            |                | before WR falls,     |          |          |
+|                    |                  |                | held tWHQX >= 33     |          |          |
+|                    |                  |                | after WR rises (>=   |          |          |
+|                    |                  |                | 433 after it fell)   |          |          |
++--------------------+------------------+----------------+----------------------+----------+----------+
+| drive start        | 42..52 after RD  | 63..73         | needed tRLDV <= 252  | 199      | 179      |
+| (``p0_oe_o`` high, | falls            |                | after RD falls       |          |          |
+| data valid)        |                  |                |                      |          |          |
++--------------------+------------------+----------------+----------------------+----------+----------+
+| turnaround at RD   | drive >= 42      | >= 63          | AD floated by RD     | 41       | 62       |
+| fall               | after RD falls   |                | low: tRLAZ <= 0      |          |          |
++--------------------+------------------+----------------+----------------------+----------+----------+
+| data hold at RD    | held until       | same           | tRHDX >= 0           | gate     | gate     |
+| rise               | ``p0_oe_o``      |                |                      | delay    | delay    |
+|                    | falls            |                |                      |          |          |
++--------------------+------------------+----------------+----------------------+----------+----------+
+| release at RD rise | < 10             | same           | float tRHDZ <= 97    | 86       | 86       |
+|                    | (constrained     |                |                      |          |          |
+|                    | path)            |                |                      |          |          |
++--------------------+------------------+----------------+----------------------+----------+----------+
+| write commit vs    | commit <= 63,    | <= 83, >= 233  | tWHLH >= 43, tLHLL   | 149      | 149      |
+| next address       | next latch >=    |                | >= 127               |          |          |
+|                    | 212 after WR     |                |                      |          |          |
+|                    | rises            |                |                      |          |          |
++--------------------+------------------+----------------+----------------------+----------+----------+
 
 How the block figures arise, with s = ``sync_stages`` and m = ``min_strobe``: the address
 is taken at the first edge that samples ALE low (0 to 1 T); the offset is latched by (s +

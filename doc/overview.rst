@@ -429,7 +429,7 @@ or TCLK (transmit) is 0 has no baud source; with neither timer built, modes 1 an
 run at all: nothing is transmitted or received and TI and RI never set. Modes 0 and 2
 need no timer.
 
-``make elab`` elaborates 623 configurations in crossed sets, from every combination of the
+``make elab`` elaborates 615 configurations in crossed sets, from every combination of the
 units at the default ports down to a single port with no timers and no serial port; the sets
 sample ``port_en`` and cross the (``sync_stages``, ``min_strobe``) pairs only at the default
 ports. ``make lint`` lints eleven configurations in Verilator and slang (both lists:

@@ -13,8 +13,11 @@ with its reason.
 | Read latency at most 8   | On every read of every top-level run the bus | ``make test``:        |
 | clk_i cycles (83 ns),    | monitor measures from the ``rd_ni`` fall at  | ``bus_rates`` (1.2, 6 |
 | under one state (two     | the block's pin to the first instant at      | and 12 MHz, default   |
-| oscillator periods, 167  | which ``p0_oe_o`` is high, and fails above 8 | and slowest legal     |
-| ns at 12 MHz)            | cycles or 83 ns; ``p0_ad_o`` must then hold  | configuration) and    |
+| oscillator periods, 167  | which ``p0_oe_o`` is high, and fails above   | and slowest legal     |
+| ns at 12 MHz)            | its configuration's whole-cycle budget s + m | configurations) and   |
+|                          | + 1 (at most 7; the eighth cycle is the port |                       |
+|                          | paths', timed on the routed design by ``make |                       |
+|                          | pnr``); ``p0_ad_o`` must then hold           |                       |
 |                          | the byte the host samples, unchanged while   | every other top-level |
 |                          | driven. Each run prints its worst latency    | run                   |
 |                          | per host rate in clk_i cycles and ns         |                       |

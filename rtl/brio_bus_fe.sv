@@ -162,8 +162,8 @@ module brio_bus_fe #(
   // synchronized low reaches the filter at edge sync_stages, the qualified fall is taken at
   // edge sync_stages + min_strobe - 1 and the drive flop sets at edge
   // sync_stages + min_strobe, with the snapshot already loaded. From the pin that is at least
-  // sync_stages + min_strobe and under sync_stages + min_strobe + 1 clk_i periods: under 8 at
-  // sync_stages 3 and min_strobe 4.
+  // sync_stages + min_strobe and under sync_stages + min_strobe + 1 clk_i periods: under 7 at
+  // the slowest legal pairs, which leaves the target's eighth period to the port paths.
   access_state_e       state_q;
   access_state_e       state_next;
   logic                read_accept;

@@ -1,6 +1,7 @@
 // brio_pmem: program-memory emulator: registers 80h-89h, loader with its read buffer, March C-
-// self-test and the one-port arbiter over the SRAM banks (power-on domain), and the fetch path
-// to the bus front end (core domain). A read's byte is taken at the second edge after its access.
+// self-test, the one-port arbiter and the access register that drives the SRAM banks' pins
+// (power-on domain), and the fetch path to the bus front end (core domain). An access presented
+// in cycle c is on the pins in c + 1; a read's byte is taken at the second edge after that.
 module brio_pmem #(
     parameter brio_pkg::brio_cfg_t CFG = brio_pkg::BRIO_CFG_DEFAULT,
     parameter type sfr_req_t = brio_pkg::brio_sfr_req_t,
@@ -217,8 +218,8 @@ module brio_pmem #(
   // The read buffer is refilled by a prefetch after every pointer change and after the
   // self-test (pending through BUSY); it resets pending, so it fills once after power-on. A
   // prefetch with the pointer outside the window is dropped. Every other requester is idle
-  // in reset; the pending prefetch waits for the first cycle after it, so that no access
-  // reaches a bank while rst_ni holds or at its release edge.
+  // in reset; the pending prefetch waits for the first cycle after it, so that it is on the
+  // pins in cycle 2 and no bank sees an access while rst_ni holds or at its release edge.
   logic prefetch_pending_q;
   logic prefetch_grant;
   logic prefetch_set;
@@ -300,10 +301,12 @@ module brio_pmem #(
   );
 
   // ---------------------------------------------------------------------------------------
-  // Port arbiter: fetch > self-test > host write > prefetch, one access a cycle over all
-  // banks, and no access in the cycle after a read. A prefetch also keeps out of the cycle
-  // before a possible fetch: with EN = 1 it goes only while ALE's qualified level is low,
-  // since a qualified ALE fall in the next cycle needs that level high now.
+  // Port arbiter: fetch > self-test > host write > prefetch, one access presented a cycle
+  // over all banks, and none in the cycle after a read is presented. A prefetch also keeps
+  // out of the cycle before a possible fetch: with EN = 1 it goes only while ALE's qualified
+  // level is low, since a qualified ALE fall in the next cycle needs that level high now.
+  // Every rule is stated for the presenting cycle; the access register delays every access
+  // by the same one cycle, so the rules hold at the pins too.
   // ---------------------------------------------------------------------------------------
   logic                  read_prev_q;
   logic                  access_valid;
@@ -352,25 +355,63 @@ module brio_pmem #(
   end
 
   // ---------------------------------------------------------------------------------------
+  // Access register: the only source of the macro pins
+  // ---------------------------------------------------------------------------------------
+  // The arbiter's choice is combinational from flops that rst_ni clears asynchronously, each
+  // over its own untimed path; driven straight to the pins, it would pass through mixtures
+  // of the requesters between two edges and could write a word of another bank or address.
+  // The request flop takes the power-on reset. The write, bank, word and data fields have
+  // no reset, the exception that the Program-memory emulator chapter states in its Access
+  // register section, for this reason: a reset must not move a macro's address or data
+  // between edges. They change only at an edge with a presented access and matter only while
+  // the request flop is 1, which reset clears, so nothing relies on their initial value. A
+  // reset asserting between edges can then only lower A_MEN, A_WEN and A_REN, and the only
+  // access it can cut is the one on the pins in that cycle.
+  logic                  access_req_q;
+  logic                  access_we_q;
+  logic [BANK_WIDTH-1:0] access_bank_q;
+  logic [WORD_WIDTH-1:0] access_word_q;
+  logic [           7:0] access_wdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      access_req_q <= 1'b0;
+    end else begin
+      access_req_q <= access_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (access_valid) begin
+      access_we_q    <= access_we;
+      access_bank_q  <= access_bank;
+      access_word_q  <= access_word;
+      access_wdata_q <= access_wdata;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
   // Banks, the read bank register and the two-cycle capture of the read buffer
   // ---------------------------------------------------------------------------------------
-  // prefetch_wait_q is the prefetch's idle cycle, prefetch_take_q its capture cycle c + 2.
+  // A prefetch presented in c is on the pins in c + 1 (prefetch_pins_q), has its idle cycle
+  // in c + 2 (prefetch_idle_q) and is captured at the end of c + 3 (prefetch_take_q).
   logic [PMEM_BANKS_MAX-1:0] bank_req;
   logic [               7:0] bank_rdata      [PMEM_BANKS_MAX];
   logic [    BANK_WIDTH-1:0] read_bank_q;
-  logic                      prefetch_wait_q;
+  logic                      prefetch_pins_q;
+  logic                      prefetch_idle_q;
   logic                      prefetch_take_q;
   logic [               7:0] buffer_q;
 
   for (genvar bank = 0; bank < PMEM_BANKS_MAX; bank++) begin : g_bank
-    assign bank_req[bank] = access_valid && (access_bank == BANK_WIDTH'(bank));
+    assign bank_req[bank] = access_req_q && (access_bank_q == BANK_WIDTH'(bank));
     if (bank < BANKS) begin : g_built
       brio_sram_1p u_sram (
           .clk_i  (clk_i),
           .req_i  (bank_req[bank]),
-          .we_i   (access_we),
-          .addr_i (access_word),
-          .wdata_i(access_wdata),
+          .we_i   (access_we_q),
+          .addr_i (access_word_q),
+          .wdata_i(access_wdata_q),
           .rdata_o(bank_rdata[bank])
       );
     end else begin : g_absent
@@ -378,16 +419,18 @@ module brio_pmem #(
     end
   end
 
-  // Loaded at every read's access edge; the next read is two edges later at the earliest, so
-  // it still selects the right A_DOUT at the capture.
+  // read_prev_q marks the cycle after a presented read, in which the arbiter presents nothing.
+  // The read bank register loads at every read's access edge, from the access register; the
+  // next read's access edge is two edges later at the earliest, so it still selects the right
+  // A_DOUT at the capture.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_prev_q <= 1'b0;
       read_bank_q <= BANK_FIRST;
     end else begin
       read_prev_q <= access_valid && !access_we;
-      if (access_valid && !access_we) begin
-        read_bank_q <= access_bank;
+      if (access_req_q && !access_we_q) begin
+        read_bank_q <= access_bank_q;
       end
     end
   end
@@ -396,11 +439,13 @@ module brio_pmem #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prefetch_wait_q <= 1'b0;
+      prefetch_pins_q <= 1'b0;
+      prefetch_idle_q <= 1'b0;
       prefetch_take_q <= 1'b0;
     end else begin
-      prefetch_wait_q <= prefetch_grant;
-      prefetch_take_q <= prefetch_wait_q;
+      prefetch_pins_q <= prefetch_grant;
+      prefetch_idle_q <= prefetch_pins_q;
+      prefetch_take_q <= prefetch_idle_q;
     end
   end
 
@@ -522,14 +567,48 @@ module brio_pmem #(
   a_one_write_waits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) data_write_served |-> !write_pending_q);
 
-  // At most one access a cycle over all banks; none in the cycle after a read.
-  a_one_access :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(bank_req));
+  // At most one access presented a cycle, in a built bank, and none in the cycle after a
+  // presented read; on the pins, at most one bank's request a cycle and a whole cycle with no
+  // request on any bank after a read.
+  a_one_presented :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {fetch_req, march_req, write_grant, prefetch_grant}
+  ));
   a_access_in_built_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     access_valid |-> 32'(access_bank) < BANKS);
   a_idle_after_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_prev_q |-> !access_valid);
+  a_one_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(bank_req));
+  a_idle_after_read_at_pins :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    access_req_q && !access_we_q |=> !access_req_q);
+
+  // The macro pins are the access register's: a bank's request in cycle c + 1 is the access
+  // presented for that bank in cycle c, with its write, word and data. The cycle after a
+  // reset (out_of_reset_q low) has no request, whatever was presented before the reset.
+  for (genvar bank = 0; bank < PMEM_BANKS_MAX; bank++) begin : g_pin_check
+    a_pin_request_presented :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_of_reset_q |-> bank_req[bank] == $past(
+        access_valid && (access_bank == BANK_WIDTH'(bank))
+    ));
+    a_pin_fields_presented :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bank_req[bank] |-> {access_we_q, access_word_q, access_wdata_q} == $past(
+        {access_we, access_word, access_wdata}
+    ));
+  end
+  a_no_pin_request_after_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !out_of_reset_q |-> !access_req_q);
+
+  // The fields without reset change only at an edge with a presented access; no disable:
+  // they hold through a reset as well.
+  a_pin_fields_only_with_access :
+  assert property (@(posedge clk_i) !access_valid |=> $stable(
+      {access_we_q, access_bank_q, access_word_q, access_wdata_q}
+  ));
 
   // The pointer changes only at a pointer write or a served data-port access.
   a_pointer_changes_by_access :

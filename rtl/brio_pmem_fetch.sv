@@ -1,6 +1,7 @@
 // brio_pmem_fetch: the emulator's fetch path, core domain. An address load in the window raises
-// the fetch request; the state machine waits out the two-cycle SRAM read, holds the code byte
-// in the fetch data register, and drives P0 from the qualified PSEN fall to its rise.
+// the fetch request; the state machine waits out the access register's cycle and the two-cycle
+// SRAM read, holds the code byte in the fetch data register, and drives P0 from the qualified
+// PSEN fall to its rise.
 module brio_pmem_fetch #(
     parameter brio_pkg::brio_cfg_t CFG = brio_pkg::BRIO_CFG_DEFAULT,
     parameter type fetch_bus_t = brio_pkg::brio_fetch_bus_t,
@@ -12,7 +13,7 @@ module brio_pmem_fetch #(
     input logic fetch_en_i,  // PMCTL.EN as the registers hold it this cycle
     output logic fetch_req_o,  // cycle L with a request: present a read now
     output logic [15:0] fetch_addr_o,  // the code address of that read (load_addr)
-    input logic [7:0] sram_rdata_i,  // the selected bank's A_DOUT; valid at the end of L + 2
+    input logic [7:0] sram_rdata_i,  // the selected bank's A_DOUT; valid at the end of L + 3
     output fetch_rsp_t fetch_rsp_o
 );
 
@@ -35,12 +36,14 @@ module brio_pmem_fetch #(
 
   localparam logic [brio_pkg::PMEM_WINDOWS-1:0] WINDOW_MASK = window_mask();
 
-  // WAIT1 and WAIT2 are the cycles after the read's access edge (the idle cycle, then the
-  // capture); READY holds the byte until PSEN qualifies low; DRIVE lasts until it rises.
+  // WAIT1 is the read's cycle on the macro pins (it ends at the access edge), WAIT2 its idle
+  // cycle and WAIT3 the capture; READY holds the byte until PSEN qualifies low; DRIVE lasts
+  // until it rises.
   typedef enum logic [2:0] {
     FETCH_IDLE,
     FETCH_WAIT1,
     FETCH_WAIT2,
+    FETCH_WAIT3,
     FETCH_READY,
     FETCH_DRIVE
   } fetch_state_e;
@@ -58,8 +61,9 @@ module brio_pmem_fetch #(
   // ---------------------------------------------------------------------------------------
   // Fetch request
   // ---------------------------------------------------------------------------------------
-  // Every request input is a flop or a constant lookup, so the read reaches the macro pins in
-  // cycle L itself. A PSEN already low at the load is not served: its byte could not be ready.
+  // Every request input is a flop or a constant lookup, so the arbiter presents the read in
+  // cycle L itself and the access register puts it on the macro pins in L + 1. A PSEN already
+  // low at the load is not served: its byte could not be ready.
   assign window_hit = WINDOW_MASK[fetch_bus_i.load_addr[ADDR_WIDTH-1:WINDOW_SHIFT]];
   assign strobes_high = fetch_bus_i.psen_n_q && fetch_bus_i.rd_n_q && fetch_bus_i.wr_n_q;
   assign fetch_req = fetch_bus_i.addr_load && fetch_en_i && window_hit && strobes_high;
@@ -91,6 +95,9 @@ module brio_pmem_fetch #(
           state_next = FETCH_WAIT2;
         end
         FETCH_WAIT2: begin
+          state_next = FETCH_WAIT3;
+        end
+        FETCH_WAIT3: begin
           state_next = FETCH_READY;
         end
         FETCH_READY: begin
@@ -101,7 +108,7 @@ module brio_pmem_fetch #(
         FETCH_DRIVE: begin
           state_next = FETCH_DRIVE;
         end
-        // Unreachable: the five states are the only values the register takes.
+        // Unreachable: the six states are the only values the register takes.
         default: state_next = FETCH_IDLE;
       endcase
     end
@@ -127,12 +134,13 @@ module brio_pmem_fetch #(
     end
   end
 
-  // The read presented in L is captured at the end of L + 2, two cycles after its access edge,
-  // as the two-cycle path through A_DOUT allows.
+  // The read presented in L is on the pins in L + 1 and captured at the end of L + 3, two
+  // cycles after its access edge, as the two-cycle path through A_DOUT allows; also when WAIT3
+  // is left in that cycle, as a byte taken for a cut fetch is never driven.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_data_q <= FETCH_DATA_RESET;
-    end else if (state_q == FETCH_WAIT2) begin
+    end else if (state_q == FETCH_WAIT3) begin
       fetch_data_q <= sram_rdata_i;
     end
   end
@@ -212,18 +220,21 @@ module brio_pmem_fetch #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(psen_rise_prev_q && drive_q));
   f_no_drive_while_disabled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(en_low_prev_q && drive_q));
-  f_data_only_after_wait2 :
+  f_data_only_after_wait3 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (fetch_data_q == fetch_data_prev_q) || (state_prev_q == FETCH_WAIT2));
+    (fetch_data_q == fetch_data_prev_q) || (state_prev_q == FETCH_WAIT3));
   f_wait1_follows_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (state_q == FETCH_WAIT1) == fetch_req_prev_q);
   f_wait2_follows_wait1 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (state_q != FETCH_WAIT2) || (state_prev_q == FETCH_WAIT1));
-  f_ready_follows_wait2 :
+  f_wait3_follows_wait2 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (state_q != FETCH_READY) || (state_prev_q == FETCH_WAIT2) || (state_prev_q == FETCH_READY));
+    (state_q != FETCH_WAIT3) || (state_prev_q == FETCH_WAIT2));
+  f_ready_follows_wait3 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q != FETCH_READY) || (state_prev_q == FETCH_WAIT3) || (state_prev_q == FETCH_READY));
   f_request_conditions :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fetch_req == (fetch_bus_i.addr_load && fetch_en_i && load_in_range &&
@@ -231,7 +242,7 @@ module brio_pmem_fetch #(
   f_state_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (state_q == FETCH_IDLE) || (state_q == FETCH_WAIT1) || (state_q == FETCH_WAIT2) ||
-    (state_q == FETCH_READY) || (state_q == FETCH_DRIVE));
+    (state_q == FETCH_WAIT3) || (state_q == FETCH_READY) || (state_q == FETCH_DRIVE));
 
   // The triggers, so that no proof above holds vacuously.
   c_fetch_request :
@@ -244,10 +255,10 @@ module brio_pmem_fetch #(
   cover property (@(posedge clk_i) disable iff (!rst_ni) drive_prev_q && addr_load_prev_q);
   c_drive_cut_by_rd_or_wr :
   cover property (@(posedge clk_i) disable iff (!rst_ni) drive_prev_q && rd_wr_low_prev_q);
-  // PSEN qualified low before the byte is ready (d < 3): READY is entered with it low.
+  // PSEN qualified low before the byte is ready (d < 4): READY is entered with it low.
   c_psen_low_before_ready :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    (state_q == FETCH_READY) && (state_prev_q == FETCH_WAIT2) && psen_low_prev_q);
+    (state_q == FETCH_READY) && (state_prev_q == FETCH_WAIT3) && psen_low_prev_q);
   c_data_loaded :
   cover property (@(posedge clk_i) disable iff (!rst_ni) fetch_data_q != fetch_data_prev_q);
 `else
@@ -276,12 +287,12 @@ module brio_pmem_fetch #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_bus_i.psen_rise |=> !drive_q);
   a_no_drive_while_disabled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !fetch_en_i |=> !drive_q);
-  // The fetch data register changes only at the end of WAIT2.
-  a_data_only_after_wait2 :
+  // The fetch data register changes only at the end of WAIT3.
+  a_data_only_after_wait3 :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(
       fetch_data_q
   ) |-> $past(
-      state_q == FETCH_WAIT2
+      state_q == FETCH_WAIT3
   ));
   // The wait states follow a request one by one: one address load, one read, one byte.
   a_wait1_follows_request :
@@ -292,9 +303,13 @@ module brio_pmem_fetch #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == FETCH_WAIT2 |-> $past(
       state_q == FETCH_WAIT1
   ));
-  a_ready_follows_wait2 :
+  a_wait3_follows_wait2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == FETCH_WAIT3 |-> $past(
+      state_q == FETCH_WAIT2
+  ));
+  a_ready_follows_wait3 :
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == FETCH_READY |-> $past(
-      state_q inside {FETCH_WAIT2, FETCH_READY}
+      state_q inside {FETCH_WAIT3, FETCH_READY}
   ));
   // A request exactly at an address load in the window, enabled, with every strobe high.
   a_request_conditions :
@@ -303,7 +318,7 @@ module brio_pmem_fetch #(
     fetch_bus_i.psen_n_q && fetch_bus_i.rd_n_q && fetch_bus_i.wr_n_q));
   a_state_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q inside {FETCH_IDLE, FETCH_WAIT1, FETCH_WAIT2, FETCH_READY, FETCH_DRIVE});
+    state_q inside {FETCH_IDLE, FETCH_WAIT1, FETCH_WAIT2, FETCH_WAIT3, FETCH_READY, FETCH_DRIVE});
 `endif
 `endif
 

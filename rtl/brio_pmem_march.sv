@@ -1,6 +1,7 @@
 // brio_pmem_march: March C- over the emulator's window (M0 up w0; M1 up r0,w1; M2 up r1,w0;
 // M3 down r0,w1; M4 down r1,w0; M5 up r0), 15N cycles of accesses with an idle cycle after
-// every read, a compare two cycles after each read and the first failure's registers.
+// every read, a compare three cycles after each read is presented and the first failure's
+// registers.
 module brio_pmem_march #(
     parameter brio_pkg::brio_cfg_t CFG = brio_pkg::BRIO_CFG_DEFAULT
 ) (
@@ -9,18 +10,18 @@ module brio_pmem_march #(
     input logic rst_ni,  // power-on reset: a host RST leaves a running test alone
     /* verilator lint_on SYNCASYNCNET */
     input logic start_i,  // an accepted start commits this cycle (S)
-    output logic busy_o,  // from S + 1 for exactly 15N + 1 cycles
+    output logic busy_o,  // from S + 1 for exactly 15N + 2 cycles
     output logic done_o,
     output logic fail_o,
     output logic [1:0] fail_bank_o,  // first failing read: bank, word, element 1..5, byte
     output logic [brio_pkg::PMEM_BANK_ADDR_WIDTH-1:0] fail_word_o,
     output logic [2:0] fail_element_o,
     output logic [7:0] fail_data_o,
-    output logic req_o,  // an access in this cycle, never in the cycle after a read
+    output logic req_o,  // an access presented in this cycle, never in the cycle after a read
     output logic we_o,
     output logic [brio_pkg::PMEM_BANK_ADDR_WIDTH+1:0] addr_o,  // bank and word of the window
     output logic [7:0] wdata_o,
-    input logic [7:0] rdata_i  // the read bank's A_DOUT, taken at the second edge after a read
+    input logic [7:0] rdata_i  // the read bank's A_DOUT, taken at the end of c + 3 for a read in c
 );
   import brio_pkg::*;
 
@@ -38,16 +39,18 @@ module brio_pmem_march #(
   localparam logic [WORD_WIDTH-1:0] WORD_NONE = '0;
   localparam logic [7:0] DATA_NONE = '0;
 
-  // The encoding of M1 .. M5 is the ELEMENT field of PMTFEL.
-  typedef enum logic [2:0] {
-    MARCH_M0   = 3'd0,
-    MARCH_M1   = 3'd1,
-    MARCH_M2   = 3'd2,
-    MARCH_M3   = 3'd3,
-    MARCH_M4   = 3'd4,
-    MARCH_M5   = 3'd5,
-    MARCH_TAIL = 3'd6,  // the last read's compare, no access
-    MARCH_IDLE = 3'd7
+  // The encoding of M1 .. M5 is the ELEMENT field of PMTFEL. After M5 the tail waits out the
+  // last read's pipeline with no access: its cycle c + 2, then its compare in c + 3.
+  typedef enum logic [3:0] {
+    MARCH_M0       = 4'd0,
+    MARCH_M1       = 4'd1,
+    MARCH_M2       = 4'd2,
+    MARCH_M3       = 4'd3,
+    MARCH_M4       = 4'd4,
+    MARCH_M5       = 4'd5,
+    MARCH_TAIL     = 4'd6,  // the last read's idle cycle on the pins, no access
+    MARCH_TAIL_CMP = 4'd7,  // the last read's compare, no access
+    MARCH_IDLE     = 4'd8
   } march_state_e;
 
   // Cycles of one word within an element: read, idle, write (M0 writes only, M5 has no write).
@@ -57,9 +60,10 @@ module brio_pmem_march #(
     STEP_WRITE = 2'd2
   } march_step_e;
 
-  localparam logic [2:0] ELEMENT_NONE = 3'd0;
+  localparam int unsigned ELEMENT_WIDTH = 3;  // PMTFEL's ELEMENT field
+  localparam logic [ELEMENT_WIDTH-1:0] ELEMENT_NONE = '0;
 
-  // A read in flight to its compare two cycles later.
+  // A read in flight from the cycle it is presented in to its compare three cycles later.
   typedef struct packed {
     logic                  valid;
     march_state_e          element;
@@ -144,6 +148,9 @@ module brio_pmem_march #(
         end
       end
       MARCH_TAIL: begin
+        state_next = MARCH_TAIL_CMP;
+      end
+      MARCH_TAIL_CMP: begin
         state_next = MARCH_IDLE;
       end
       default: begin
@@ -173,7 +180,7 @@ module brio_pmem_march #(
   logic       read_now;
   logic [7:0] read_expect;
 
-  assign element_access = (state_q != MARCH_IDLE) && (state_q != MARCH_TAIL);
+  assign element_access = !(state_q inside {MARCH_IDLE, MARCH_TAIL, MARCH_TAIL_CMP});
   assign read_now = element_access && (state_q != MARCH_M0) && (step_q == STEP_FIRST);
   assign req_o = element_access && (step_q != STEP_IDLE);
   assign we_o = !read_now;
@@ -182,18 +189,20 @@ module brio_pmem_march #(
   assign wdata_o = ((state_q == MARCH_M1) || (state_q == MARCH_M3)) ? BACKGROUND_1 : BACKGROUND_0;
 
   // ---------------------------------------------------------------------------------------
-  // Compare two cycles after each read; the first mismatch of a test is kept
+  // Compare in c + 3 for a read presented in c (on the pins in c + 1, its byte settled two
+  // edges after its access edge); the first mismatch of a test is kept
   // ---------------------------------------------------------------------------------------
-  march_read_t                  read_q1;
-  march_read_t                  read_q2;
-  march_read_t                  read_now_info;
-  logic                         mismatch;
-  logic                         fail_q;
-  logic                         done_q;
-  logic        [           1:0] fail_bank_q;
-  logic        [WORD_WIDTH-1:0] fail_word_q;
-  logic        [           2:0] fail_element_q;
-  logic        [           7:0] fail_data_q;
+  march_read_t                     read_q1;
+  march_read_t                     read_q2;
+  march_read_t                     read_q3;
+  march_read_t                     read_now_info;
+  logic                            mismatch;
+  logic                            fail_q;
+  logic                            done_q;
+  logic        [              1:0] fail_bank_q;
+  logic        [   WORD_WIDTH-1:0] fail_word_q;
+  logic        [ELEMENT_WIDTH-1:0] fail_element_q;
+  logic        [              7:0] fail_data_q;
 
   assign read_now_info = '{valid: read_now, element: state_q, addr: addr_q};
 
@@ -201,16 +210,18 @@ module brio_pmem_march #(
     if (!rst_ni) begin
       read_q1 <= READ_NONE;
       read_q2 <= READ_NONE;
+      read_q3 <= READ_NONE;
     end else begin
       read_q1 <= read_now_info;
       read_q2 <= read_q1;
+      read_q3 <= read_q2;
     end
   end
 
   // M2 and M4 read 1; M1, M3 and M5 read 0.
-  assign read_expect = ((read_q2.element == MARCH_M2) || (read_q2.element == MARCH_M4))
+  assign read_expect = ((read_q3.element == MARCH_M2) || (read_q3.element == MARCH_M4))
                      ? BACKGROUND_1 : BACKGROUND_0;
-  assign mismatch = read_q2.valid && (rdata_i != read_expect);
+  assign mismatch = read_q3.valid && (rdata_i != read_expect);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -227,9 +238,9 @@ module brio_pmem_march #(
       fail_data_q    <= DATA_NONE;
     end else if (mismatch && !fail_q) begin
       fail_q         <= 1'b1;
-      fail_bank_q    <= read_q2.addr[ADDR_WIDTH-1:WORD_WIDTH];
-      fail_word_q    <= read_q2.addr[WORD_WIDTH-1:0];
-      fail_element_q <= read_q2.element;
+      fail_bank_q    <= read_q3.addr[ADDR_WIDTH-1:WORD_WIDTH];
+      fail_word_q    <= read_q3.addr[WORD_WIDTH-1:0];
+      fail_element_q <= ELEMENT_WIDTH'(read_q3.element);
       fail_data_q    <= rdata_i;
     end
   end
@@ -239,7 +250,7 @@ module brio_pmem_march #(
       done_q <= 1'b0;
     end else if (start_i) begin
       done_q <= 1'b0;
-    end else if (state_q == MARCH_TAIL) begin
+    end else if (state_q == MARCH_TAIL_CMP) begin
       done_q <= 1'b1;
     end
   end
@@ -255,7 +266,7 @@ module brio_pmem_march #(
   // Assertions
   // ---------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  localparam int unsigned BUSY_CYCLES = 15 * WORDS + 1;
+  localparam int unsigned BUSY_CYCLES = 15 * WORDS + 2;
 
   int unsigned busy_cycles_q;  // assertion-only count of the current BUSY run
 
@@ -269,7 +280,7 @@ module brio_pmem_march #(
     end
   end
 
-  // BUSY lasts exactly 15N + 1 cycles from an accepted start.
+  // BUSY lasts exactly 15N + 2 cycles from an accepted start.
   a_start_sets_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |=> busy_o);
   a_busy_not_too_long :
@@ -293,7 +304,7 @@ module brio_pmem_march #(
   a_access_only_while_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_o |-> busy_o);
   a_compare_only_while_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_q2.valid |-> busy_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_q3.valid |-> busy_o);
 
   // A failure is found only by a read's compare and is never overwritten in a test.
   a_fail_sticky :
@@ -308,7 +319,7 @@ module brio_pmem_march #(
   ));
   a_fail_element_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fail_o |-> fail_element_o inside {[3'(MARCH_M1) : 3'(MARCH_M5)]});
+    fail_o |-> fail_element_o inside {[ELEMENT_WIDTH'(MARCH_M1) : ELEMENT_WIDTH'(MARCH_M5)]});
 `endif
 
 endmodule

@@ -109,6 +109,17 @@ package brio_pkg;
     return cfg.pmem.banks != 0;
   endfunction
 
+  // The emulator's window as one bit per 4 KiB block of code space, indexed by A15..12, so that
+  // every window compare is a lookup in a constant. Below the base the unsigned difference
+  // wraps beyond the window.
+  function automatic logic [PMEM_WINDOWS-1:0] pmem_window_blocks(input brio_cfg_t cfg);
+    logic [PMEM_WINDOWS-1:0] blocks;
+    for (int unsigned block = 0; block < PMEM_WINDOWS; block++) begin
+      blocks[block] = (block - 32'(cfg.pmem.base)) < cfg.pmem.banks;
+    end
+    return blocks;
+  endfunction
+
   function automatic logic portx_built(input brio_cfg_t cfg);
     return cfg.portx.modes || cfg.portx.pcint;
   endfunction

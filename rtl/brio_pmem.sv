@@ -54,17 +54,8 @@ module brio_pmem #(
     );
   end
 
-  // The window as one bit per 4 KiB block of code space, so that the compare is a constant
-  // lookup on A15..12. Below the base the unsigned difference wraps beyond the window.
-  function automatic logic [PMEM_WINDOWS-1:0] window_blocks();
-    logic [PMEM_WINDOWS-1:0] blocks;
-    for (int unsigned block = 0; block < PMEM_WINDOWS; block++) begin
-      blocks[block] = (block - BASE) < BANKS;
-    end
-    return blocks;
-  endfunction
-
-  localparam logic [PMEM_WINDOWS-1:0] WINDOW_BLOCKS = window_blocks();
+  // The window as one bit per 4 KiB block of code space, the same constant as the fetch unit's.
+  localparam logic [PMEM_WINDOWS-1:0] WINDOW_BLOCKS = pmem_window_blocks(CFG);
 
   // block is A15..12 of a code address.
   function automatic logic in_window(input logic [3:0] block);

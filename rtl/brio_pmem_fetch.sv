@@ -19,22 +19,11 @@ module brio_pmem_fetch #(
 
   localparam int unsigned ADDR_WIDTH = 16;
   localparam int unsigned WINDOW_SHIFT = ADDR_WIDTH - $clog2(brio_pkg::PMEM_WINDOWS);
-  // Signed, so that a window at base 0 compares without a constant-result warning.
-  localparam int WINDOW_FIRST = int'(CFG.pmem.base);
-  localparam int WINDOW_END = WINDOW_FIRST + int'(CFG.pmem.banks);  // one past the last
   localparam logic [7:0] FETCH_DATA_RESET = 8'hFF;
 
   // The window as one bit per 4 KiB of code space, so the compare is a lookup of A15..12 in a
-  // constant.
-  function automatic logic [brio_pkg::PMEM_WINDOWS-1:0] window_mask();
-    logic [brio_pkg::PMEM_WINDOWS-1:0] mask;
-    for (int window = 0; window < int'(brio_pkg::PMEM_WINDOWS); window++) begin
-      mask[window] = (window >= WINDOW_FIRST) && (window < WINDOW_END);
-    end
-    return mask;
-  endfunction
-
-  localparam logic [brio_pkg::PMEM_WINDOWS-1:0] WINDOW_MASK = window_mask();
+  // constant; brio_pmem's loader uses the same one.
+  localparam logic [brio_pkg::PMEM_WINDOWS-1:0] WINDOW_MASK = brio_pkg::pmem_window_blocks(CFG);
 
   // WAIT1 is the read's cycle on the macro pins (it ends at the access edge), WAIT2 its idle
   // cycle and WAIT3 the capture; READY holds the byte until PSEN qualifies low; DRIVE lasts
@@ -157,7 +146,11 @@ module brio_pmem_fetch #(
   assign unused_fetch_bus = fetch_bus_i.ale_q;
 
 `ifndef SYNTHESIS
-  // The window written out as a range, apart from the constant mask the request uses.
+  // The window written out as a range, apart from the constant mask the request uses. Signed,
+  // so that a window at base 0 compares without a constant-result warning.
+  localparam int WINDOW_FIRST = int'(CFG.pmem.base);
+  localparam int WINDOW_END = WINDOW_FIRST + int'(CFG.pmem.banks);  // one past the last
+
   logic [3:0] load_window;
   logic       load_in_range;
 

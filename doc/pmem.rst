@@ -758,8 +758,8 @@ C- and run up here. The elements follow each other without gaps: 15N cycles in a
   nothing. The test always runs to its end: its duration does not depend on its result.
 - **End.** The last compare is in S + 15N + 2. From S + 15N + 3: BUSY = 0, DONE = 1, and
   FAIL stays as found. The array then holds 00h in every word that works. BUSY is high
-  for 15N + 2 cycles: the 15N cycles of the schedule, the start's cycle S + 1 being the
-  first of them, and two more for the last read's pin cycle and compare.
+  for 15N + 2 cycles: the 15N cycles of the schedule, S + 1 to S + 15N, and two more,
+  S + 15N + 1 (the last read's idle cycle on the pins) and S + 15N + 2 (its compare).
 - **While BUSY**: EN reads 0 and a write of EN = 1 is ignored (the rest of the PMCTL write
   takes effect); the data port is not served; pointer writes take effect and their
   prefetch waits for the end; a new start is refused.
@@ -968,7 +968,8 @@ module                            job
 - ``brio_pkg`` gains ``brio_pmem_cfg_t`` in ``brio_cfg_t``, ``read_done`` in
   ``brio_sfr_req_t``, the fetch bus and fetch response structs, the offsets 80h-89h and
   F8h-FFh, the bit positions above, the block ID 42h and release 02h, the legal ``banks``
-  values and a function ``ident_built(cfg)``.
+  values, a function ``ident_built(cfg)`` and the window as one bit per 4 KiB block of code
+  space, ``pmem_window_blocks(cfg)``, which the loader and the fetch unit share.
 - The top instantiates ``brio_pmem`` and ``brio_ident`` under ``CFG`` with their response
   slots in the read combine, widens the bus synchronizer by ``psen_ni`` when the emulator
   is built, and wires the fetch bus and response between ``brio_bus_fe`` and ``brio_pmem``.

@@ -3,7 +3,7 @@
 // the PDK's own model of the macro with BRIO_SRAM_PDK_MODEL. No reset and no flop here.
 module brio_sram_1p (
     input  logic        clk_i,
-    input  logic        req_i,    // an access is presented in this cycle
+    input  logic        req_i,    // an access is on the macro pins in this cycle
     input  logic        we_i,     // 1 = write, 0 = read (with req_i)
     input  logic [11:0] addr_i,
     input  logic [ 7:0] wdata_i,

@@ -32,10 +32,10 @@ pmem_ms4: read_slang --no-synthesis-define -D FORMAL -G MIN_STROBE=4 -G PMEM_BAN
 ms2: select -assert-count 52 t:$check
 ms3: select -assert-count 52 t:$check
 ms4: select -assert-count 52 t:$check
-# With it: the unit's 24 assertions and 10 covers, four filters, the fetch unit's 14
+# With it: the unit's 24 assertions and 10 covers, four filters, the fetch unit's 15
 # assertions and 7 covers, and the assumption.
-pmem_ms2: select -assert-count 88 t:$check
-pmem_ms4: select -assert-count 88 t:$check
+pmem_ms2: select -assert-count 89 t:$check
+pmem_ms4: select -assert-count 89 t:$check
 prep -top fv_bus_fe
 
 [files]

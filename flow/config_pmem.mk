@@ -28,3 +28,12 @@ export MACRO_PLACEMENT_TCL = $(BRIO_ROOT)/flow/macro_place.tcl
 # No pins on the edges that the macro takes (left, and top above it), which would route around it.
 export PLACE_PINS_ARGS = -exclude left:* -exclude top:0-290
 export PDN_TCL = $(BRIO_ROOT)/flow/pdn_macro.tcl
+
+# Hold repair runs after clock tree synthesis and again on global-route parasitics; nothing
+# repairs after detailed routing, and the macro's input hold times rise steeply with the input
+# slew, so a difference between the estimated and the extracted wires shows there first. Two
+# earlier layouts missed hold into the macro after routing, by 0.13 ns and then by 0.081 ns
+# with the 0.25 ns of extra hold uncertainty at its clock pin. The repair therefore overfixes
+# every hold path by 0.20 ns, above the larger miss; the routed design is still checked at the
+# constraints' own uncertainty, without this margin.
+export HOLD_SLACK_MARGIN = 0.20

@@ -3,12 +3,24 @@
 # macros expected, BOUNDED_PINS to p0_oe_o): the timing of both corners from sta_layout.tcl, the
 # router's DRC count and the layout figures. Prints them; fails on a missing report or section,
 # an unparsed figure, a negative slack, an ideal clock, untimed reset pins, the bounded path
-# over its bound, a macro count off, an unrouted net, a DRC or an antenna violation.
+# over its bound, the read-latency port paths over one clk_i period, a macro count off, an
+# unrouted net, a DRC or an antenna violation.
 set -u
 dir=$1
 macros=${FLOW_MACROS:-0}
 bounded_pins=${BOUNDED_PINS:-rd_ni wr_ni}
 number='^-?[0-9]+(\.[0-9]+)?$'
+# Read latency at the ports (Bus front end, Read latency budget): the whole-cycle count takes
+# at most 7 of the target's 8 clk_i cycles, so the input path of RD (and of PSEN, where the
+# emulator is built) to its first synchronizer flop and the drive flops' path to p0_oe_o share
+# one clk_i period, 10.416 ns at 96 MHz.
+port_budget=10.416
+latency_pins="rd_ni"
+drive_flops="u_bus_fe.drive_q"
+if [ "$macros" -gt 0 ]; then
+  latency_pins="rd_ni psen_ni"
+  drive_flops="u_bus_fe.drive_q u_pmem.u_fetch.drive_q"
+fi
 fail() { echo "check_layout: $*"; exit 1; }
 section() { sed -n "/^$1 begin\$/,/^$1 end\$/p" "$report" | sed '1d;$d'; }
 figure() { # name value: prints it, fails unless it is a number
@@ -21,7 +33,7 @@ for corner in slow fast; do
   report="$dir/sta_layout_$corner.rpt"
   [ -s "$report" ] || fail "missing report $report"
   ! grep -E '^(Error|Warning)' "$report" || fail "$report has errors or warnings"
-  for name in SLACK CHECKS BOUNDED_PATH SETUP_DETAIL HOLD_DETAIL POWER LAYOUT; do
+  for name in SLACK CHECKS BOUNDED_PATH PORT_PATHS SETUP_DETAIL HOLD_DETAIL POWER LAYOUT; do
     grep -q "^$name end\$" "$report" || fail "missing section $name in $report"
   done
   for key in "worst slack max" "worst slack min" "tns max" "tns min"; do
@@ -47,6 +59,35 @@ for corner in slow fast; do
     [ -n "$slack" ] || fail "$pin to p0_oe_o does not meet its max_delay in $report"
     figure "$corner $pin to p0_oe_o max_delay met, slack" "$slack"
   done
+  # IN port flop port_to_d a setup b clock_latency c total d; OUT flop clock_latency a total b.
+  worst_in=
+  for pin in $latency_pins; do
+    lines=$(section PORT_PATHS | awk -v pin="$pin" '$1 == "IN" && $2 == pin')
+    [ "$(printf '%s\n' "$lines" | grep -c .)" = 1 ] \
+      || fail "$pin does not reach exactly one flop in $report: '$lines'"
+    flop=$(echo "$lines" | awk '{print $3}')
+    [[ "$flop" =~ (^|\.)u_bus_sync\.stage_q\[[0-9]+\] ]] \
+      || fail "$pin reaches $flop, not a first synchronizer stage, in $report"
+    total=$(echo "$lines" | awk '$10 == "total" {print $11}')
+    figure "$corner $pin to its first synchronizer flop, with setup, less clock latency" "$total"
+    worst_in=$(awk -v a="$worst_in" -v b="$total" 'BEGIN {print (a == "" || b > a) ? b : a}')
+  done
+  worst_out=
+  for flop in $drive_flops; do
+    lines=$(section PORT_PATHS | grep -E "^OUT ([^ ]*\.)?${flop//./\\.}(\\\$[^ ]*)? ")
+    [ "$(printf '%s\n' "$lines" | grep -c .)" = 1 ] \
+      || fail "no single path from $flop to p0_oe_o in $report: '$lines'"
+    total=$(echo "$lines" | awk '$5 == "total" {print $6}')
+    figure "$corner $flop clock to p0_oe_o" "$total"
+    worst_out=$(awk -v a="$worst_out" -v b="$total" 'BEGIN {print (a == "" || b > a) ? b : a}')
+  done
+  out_count=$(section PORT_PATHS | grep -c '^OUT ')
+  [ "$out_count" -eq "$(echo $drive_flops | wc -w)" ] \
+    || fail "$out_count flops reach p0_oe_o in $report, expected the drive flops $drive_flops"
+  sum=$(awk -v a="$worst_in" -v b="$worst_out" 'BEGIN {printf "%.3f", a + b}')
+  figure "$corner read-latency port paths, input + output" "$sum"
+  awk -v s="$sum" -v b="$port_budget" 'BEGIN {exit !(s <= b)}' \
+    || fail "$corner port paths $worst_in + $worst_out = $sum ns exceed one clk_i period ($port_budget ns)"
   if [ $corner = slow ]; then
     watts=$(section POWER | awk '$1 == "Total" {print $5; exit}')
     [[ "$watts" =~ ^[0-9.]+e[-+][0-9]+$ ]] || fail "unparsed total power in $report: '$watts'"

@@ -57,6 +57,46 @@ foreach pin {rd_ni wr_ni psen_ni} {
     -fields {slew capacitance fanout}
 }
 puts "BOUNDED_PATH end"
+# Read latency at the block's ports (Bus front end, Read latency budget): the front end's
+# whole-cycle count leaves one clk_i period for two port paths, each taken here from its worst
+# setup path at this corner, without the ports' input and output delays. IN: rd_ni or psen_ni
+# from its port to the D pin of the flop it reaches, the first stage of the bus synchronizer,
+# plus that flop's setup time, less its clock latency from clk_i. OUT: each flop in p0_oe_o's
+# fan-in (the drive flops), from the clk_i edge at the clk_i port through its clock latency,
+# clock-to-output and the p0_oe_o gate to the port. check_layout.sh adds the worst of each.
+proc ns {seconds} { return [format %.3f [expr {$seconds * 1e9}]] }
+proc setup_ends {args} {
+  set ends {}
+  foreach path_end [find_timing_paths -path_delay max {*}$args -group_path_count 1000 \
+                      -endpoint_path_count 1] {
+    if {[$path_end check_role] in {setup "output setup"}} { lappend ends $path_end }
+  }
+  return $ends
+}
+puts "PORT_PATHS begin"
+puts [format "period %.3f" [get_property [get_clocks clk_i] period]]
+foreach port {rd_ni psen_ni} {
+  foreach path_end [setup_ends -from [get_ports $port] -to [all_registers -data_pins]] {
+    set data_pin [get_full_name [$path_end pin]]
+    set port_arrival [[[$path_end path] start_path] arrival]
+    puts [format "IN %s %s port_to_d %s setup %s clock_latency %s total %s" $port \
+            [file dirname $data_pin] [ns [expr {[$path_end data_arrival_time] - $port_arrival}]] \
+            [ns [$path_end margin]] [ns [$path_end target_clk_delay]] \
+            [ns [expr {[$path_end data_arrival_time] - $port_arrival + [$path_end margin] \
+                         - [$path_end target_clk_delay]}]]]
+  }
+}
+foreach cell [get_fanin -to [get_ports p0_oe_o] -startpoints_only -only_cells] {
+  set name [get_full_name $cell]
+  if {$name eq ""} { continue }
+  # The flop's clock latency, from its own data pin's setup check; the launching edge is at 0.
+  set latency [[lindex [setup_ends -to $cell] 0] target_clk_delay]
+  foreach path_end [setup_ends -from $cell -to [get_ports p0_oe_o]] {
+    puts [format "OUT %s clock_latency %s total %s" $name [ns $latency] \
+            [ns [$path_end data_arrival_time]]]
+  }
+}
+puts "PORT_PATHS end"
 puts "SETUP_DETAIL begin"
 report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 -fields {slew fanout}
 puts "SETUP_DETAIL end"

@@ -35,5 +35,6 @@ export PDN_TCL = $(BRIO_ROOT)/flow/pdn_macro.tcl
 # earlier layouts missed hold into the macro after routing, by 0.13 ns and then by 0.081 ns
 # with the 0.25 ns of extra hold uncertainty at its clock pin. The repair therefore overfixes
 # every hold path by 0.20 ns, above the larger miss; the routed design is still checked at the
-# constraints' own uncertainty, without this margin.
+# constraints' own uncertainty, without this margin. The flow's margin is global, so it also
+# buffers the block's short flop-to-flop paths, not only those into the macro.
 export HOLD_SLACK_MARGIN = 0.20

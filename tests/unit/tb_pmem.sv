@@ -316,6 +316,81 @@ module tb_pmem;
     return -1;
   endfunction
 
+  // Pin watch across a reset between clk_i edges: every probe reports each change of its pins;
+  // while the watch is armed, a change of A_ADDR or A_DIN or a rise of A_MEN, A_WEN or A_REN
+  // fails, with the phase the test names (before the next edge, or while rst_ni holds).
+  pins_t live_pins[int];  // per probe: the pins as they are now
+  pins_t watch_base[int];  // per probe: the pins just before rst_ni fell
+  bit watch_armed = 1'b0;
+  string watch_phase = "";
+  realtime watch_reset_time = 0.0;
+  realtime last_rise_time = 0.0;  // the latest rising clk_i edge
+
+  always @(posedge clk) last_rise_time = $realtime;
+
+  function automatic string probe_label(input int id);
+    if (!probes_resolved || probe_dut[id] < 0) return $sformatf("probe %0d", id);
+    return $sformatf("DUT %0d bank %0d", probe_dut[id], probe_bank[id]);
+  endfunction
+
+  function automatic void watch_check(input int id, input pins_t old_pins, input pins_t new_pins,
+                                      input string when);
+    string moved;
+    moved = "";
+    if (new_pins.addr !== old_pins.addr) begin
+      moved = {moved, $sformatf(" A_ADDR %03h -> %03h", old_pins.addr, new_pins.addr)};
+    end
+    if (new_pins.din !== old_pins.din)
+      moved = {moved, $sformatf(" A_DIN %02h -> %02h", old_pins.din, new_pins.din)};
+    if (old_pins.men !== 1'b1 && new_pins.men === 1'b1) moved = {moved, " A_MEN rises"};
+    if (old_pins.wen !== 1'b1 && new_pins.wen === 1'b1) moved = {moved, " A_WEN rises"};
+    if (old_pins.ren !== 1'b1 && new_pins.ren === 1'b1) moved = {moved, " A_REN rises"};
+    checks++;
+    if (moved != "") begin
+      fail($sformatf(
+           "%s:%s at %.3f ns, %.3f ns after rst_ni fell, %s (%s)",
+           probe_label(
+               id
+           ),
+           moved,
+           $realtime,
+           $realtime - watch_reset_time,
+           when,
+           watch_phase
+           ));
+    end
+  endfunction
+
+  function automatic void probe_change(input int id, input logic men, input logic wen,
+                                       input logic ren, input logic [11:0] addr,
+                                       input logic [7:0] din);
+    pins_t new_pins;
+    new_pins = '{men: men, wen: wen, ren: ren, addr: addr, din: din};
+    if (watch_armed && live_pins.exists(id))
+      watch_check(id, live_pins[id], new_pins, "as it changed");
+    live_pins[id] = new_pins;
+  endfunction
+
+  // Arms the watch with the pins as they are now.
+  function automatic void watch_arm(input string phase);
+    foreach (live_pins[id]) watch_base[id] = live_pins[id];
+    watch_phase = phase;
+    watch_armed = 1'b1;
+  endfunction
+
+  // Disarms it, checking every probe's pins against those at arming once more.
+  function automatic void watch_disarm();
+    watch_armed = 1'b0;
+    foreach (live_pins[id]) watch_check(id, watch_base[id], live_pins[id], "at the window's end");
+  endfunction
+
+  // Waits to `margin` ns before the rising clk_i edge that ends the cycle now running.
+  task automatic wait_before_next_edge(input realtime margin);
+    realtime next_edge;
+    next_edge = last_rise_time + 2.0 * CLK_HALF_PERIOD;
+    if (next_edge - margin > $realtime) #(next_edge - margin - $realtime);
+  endtask
+
   // ------------------------------------------------------------------------------------------
   // Observations of every cycle, per DUT, for the directed checks
   // ------------------------------------------------------------------------------------------
@@ -1598,6 +1673,209 @@ module tb_pmem;
     end
   endtask
 
+  // ------------------------------------------------------------------------------------------
+  // pmem_reset_between_edges: rst_ni falling between two clk_i edges, during a granted host
+  // write, a fetch with a write pending and the self-test, moves no macro's A_ADDR or A_DIN and
+  // raises no A_MEN, A_WEN or A_REN before the next edge, nor while it holds (Access register);
+  // every word but the one on the pins keeps its byte, which the models score after the reset
+  // ------------------------------------------------------------------------------------------
+  localparam realtime RESET_DROP_DELAY = 4.6;  // ns after an edge: past the drive and the sweep
+  localparam realtime WATCH_EDGE_MARGIN = 0.01;  // ns: a window ends this long before an edge
+  localparam int NUM_CUT_ADDRESSES = 4;
+  // A write at bank 3 (DUT 2), bank 2 (DUT 2) and 1 (DUT 1), bank 1 (DUT 3), bank 0 (DUTs 0, 2).
+  localparam logic [15:0] CUT_ADDRESSES[NUM_CUT_ADDRESSES] = '{
+      16'h3ABC,
+      16'h2ABC,
+      16'hFABC,
+      16'h0ABC
+  };
+
+  // The pins of DUT `dut` as they are now must show one access at window word `word`.
+  function automatic void expect_pins_now(input int dut, input int word, input bit write,
+                                          input logic [7:0] data, input string what);
+    for (int bank = 0; bank < DUT_BANKS[dut]; bank++) begin
+      pins_t pins;
+      bit mine;
+      string kind;
+      kind = write ? "write" : "read";
+      pins = live_pins[probe_of(dut, bank)];
+      mine = bank == word / BANK_WORDS;
+      access_checks++;
+      if (pins.men !== mine || (mine && (pins.wen !== write || pins.ren !== !write ||
+          int'(pins.addr) != word % BANK_WORDS || (write && pins.din !== data)))) begin
+        fail($sformatf(
+             "DUT %0d bank %0d, %s: pins MEN %b WEN %b REN %b ADDR %03h DIN %02h, expected the %s of word %04h",
+             dut,
+             bank,
+             what,
+             pins.men,
+             pins.wen,
+             pins.ren,
+             pins.addr,
+             pins.din,
+             kind,
+             word
+             ));
+      end
+    end
+  endfunction
+
+  // rst_ni and the core reset fall RESET_DROP_DELAY into cycle `at` and rise as at power-on,
+  // DRIVE_DELAY + 2 ns into the third cycle after; returns the new cycle 0. The pins are
+  // watched from the fall to just before the next edge, then, with the same reference, while
+  // rst_ni holds and until the first access out of reset (the reset-pending prefetch, presented
+  // in cycle 1) can reach them at the edge that ends cycle 1.
+  task automatic reset_between_edges(input longint at, input string what,
+                                     output longint cycle_zero);
+    wait_cycle(at);
+    if (last_rise_time + RESET_DROP_DELAY > $realtime) begin
+      #(last_rise_time + RESET_DROP_DELAY - $realtime);
+    end
+    if ($realtime - last_rise_time > RESET_DROP_DELAY + 0.002 || cycle != at) begin
+      fail($sformatf(
+           "rst_ni planned %.3f ns after an edge, falls %.3f ns after",
+           RESET_DROP_DELAY,
+           $realtime - last_rise_time
+           ));
+    end
+    watch_reset_time = $realtime;
+    watch_arm($sformatf(
+              "before the next clk_i edge, rst_ni falling %.1f ns into cycle %0d, %s",
+              RESET_DROP_DELAY,
+              at,
+              what
+              ));
+    por_n  = 1'b0;
+    core_n = 1'b0;
+    wait_before_next_edge(WATCH_EDGE_MARGIN);
+    watch_disarm();
+    watch_phase = $sformatf(
+        "while rst_ni holds and up to cycle 2 out of reset, rst_ni falling in cycle %0d, %s",
+        at,
+        what
+    );
+    watch_armed = 1'b1;
+    repeat (2) @(posedge clk);
+    #(DRIVE_DELAY + 2.0);
+    por_n = 1'b1;
+    core_n = 1'b1;
+    cycle_zero = cycle;
+    wait_cycle(cycle_zero + 1);
+    wait_before_next_edge(WATCH_EDGE_MARGIN);
+    watch_disarm();
+    foreach (pointer_expected[dut]) pointer_expected[dut] = 16'h0000;
+    // PMDATA from cycle 5 is the byte at 0000h, which the sweep scores against the model.
+    wait_cycle(cycle_zero + 12);
+  endtask
+
+  // Pointer writes to each address in turn: PMDATA, scored against the model in every cycle,
+  // then shows each word's byte.
+  task automatic score_words(input logic [15:0] address, input int count);
+    for (int index = 0; index < count; index++) set_pointer(address + 16'(index));
+  endtask
+
+  task automatic t_reset_between_edges();
+    logic [7:0] data;
+    longint commit;
+    longint load;
+    longint start;
+    longint cycle_zero;
+    logic [15:0] fetch_address;
+    // Known bytes at the reset vector and around every address, so that the models score them
+    // after each reset.
+    pointer_write_checked(16'h0000, commit);
+    data_write_checked(8'($urandom), 1'b0);
+    foreach (CUT_ADDRESSES[index]) begin
+      pointer_write_checked(CUT_ADDRESSES[index] - 16'd1, commit);
+      repeat (3) data_write_checked(8'($urandom_range(254, 1)), 1'b0);
+    end
+    // (a) A served data-port write committing in W: presented in W + 1 (EN = 0), on the pins in
+    // W + 2; rst_ni falls in W + 1 and, in a second run, in W + 2.
+    foreach (CUT_ADDRESSES[index]) begin
+      for (int offset = 1; offset <= 2; offset++) begin
+        set_pointer(CUT_ADDRESSES[index]);
+        data   = 8'($urandom_range(254, 1));
+        commit = cycle + 2;
+        plan_write(commit, OFS_PMDATA, data);
+        wait_cycle(commit + longint'(offset));
+        #(RESET_DROP_DELAY - 0.5);
+        if (offset == 2) begin
+          for (int dut = 0; dut < NUM_DUTS; dut++) begin
+            if (!dut_in_window(dut, CUT_ADDRESSES[index])) continue;
+            expect_pins_now(dut, dut_word(dut, CUT_ADDRESSES[index]), 1'b1, data,
+                            "the host write presented in W + 1 on the pins in W + 2");
+          end
+        end
+        reset_between_edges(commit + longint'(offset), $sformatf(
+                            "a host write of %02h at %04h committed in W = %0d, rst_ni in W + %0d",
+                            data,
+                            CUT_ADDRESSES[index],
+                            commit,
+                            offset
+                            ), cycle_zero);
+        score_words(CUT_ADDRESSES[index] - 16'd1, 3);
+      end
+    end
+    // (b) EN = 1: a served data-port write commits in W and a fetch loads its address in
+    // L = W + 1, so the write waits behind the fetch read (on the pins in L + 1) and its idle
+    // cycle; rst_ni falls in L and, in a second run, in L + 1.
+    foreach (FETCH_ADDRESSES[index]) begin
+      fetch_address = FETCH_ADDRESSES[index];
+      for (int offset = 0; offset <= 1; offset++) begin
+        write_only(OFS_PMCTL, 8'h01);
+        set_pointer(CUT_ADDRESSES[index]);
+        data   = 8'($urandom_range(254, 1));
+        commit = cycle + 8;
+        load   = commit + 1;
+        plan_write(commit, OFS_PMDATA, data);
+        plan_ale(load, fetch_address);
+        plan_psen(load + 6, load + 16);
+        ale_plan[load+18] = 1'b1;
+        wait_cycle(load + longint'(offset));
+        #(RESET_DROP_DELAY - 0.5);
+        if (offset == 1) begin
+          for (int dut = 0; dut < NUM_DUTS; dut++) begin
+            if (!dut_in_window(dut, fetch_address)) continue;
+            expect_pins_now(dut, dut_word(dut, fetch_address), 1'b0, 8'h00,
+                            "the fetch read presented in L on the pins in L + 1");
+          end
+        end
+        reset_between_edges(load + longint'(offset), $sformatf(
+                            "a fetch of %04h loaded in L = %0d with a host write of %02h at %04h waiting, rst_ni in L + %0d",
+                            fetch_address,
+                            load,
+                            data,
+                            CUT_ADDRESSES[index],
+                            offset
+                            ), cycle_zero);
+        wait_cycle(load + 24);
+        score_words(CUT_ADDRESSES[index] - 16'd1, 3);
+      end
+    end
+    // (c) The self-test: rst_ni in M0 (a write on the pins in every DUT), and in DUT 0's M1 in
+    // the cycle of its idle slot on the pins (word 7's r0, presented in S + N + 1 + 21) and in
+    // the next, with word 7's w1 on the pins.
+    for (int index = 0; index < 3; index++) begin
+      longint drops[3];
+      drops = '{
+          longint'(12'h123),
+          longint'(dut_words(0) + 1 + 21 + 2),
+          longint'(dut_words(0) + 1 + 21 + 3)
+      };
+      start = cycle + 4;
+      write_at(start, OFS_PMTCTL, 8'h01);
+      reset_between_edges(start + drops[index], $sformatf(
+                          "the self-test started in S = %0d, rst_ni in S + %0d", start, drops[index]
+                          ), cycle_zero);
+      for (int dut = 0; dut < NUM_DUTS; dut++) begin
+        expect_byte(reg_at(dut, cycle_zero + 4, OFS_PMTSTAT), 8'h00,
+                    "PMTSTAT after rst_ni in the self-test");
+      end
+      score_words(16'h0000, 2);
+      score_words(CUT_ADDRESSES[index] - 16'd1, 3);
+    end
+  endtask
+
   task automatic run_test(input longint cycle_zero);
     foreach (pointer_expected[dut]) pointer_expected[dut] = 16'h0000;
     clear_busy_record();
@@ -1606,6 +1884,7 @@ module tb_pmem;
     case (test_name)
       "pmem_reset_cycle0": t_reset_cycle0(cycle_zero);
       "pmem_reset": t_reset(cycle_zero);
+      "pmem_reset_between_edges": t_reset_between_edges();
       "pmem_loader": t_loader();
       "pmem_fetch": t_fetch();
       "pmem_arbiter": t_arbiter();

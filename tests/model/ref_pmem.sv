@@ -1,7 +1,8 @@
 // ref_pmem: reference of the program-memory emulator and the identification registers, written
 // from the Program-memory emulator chapter. The caller applies one clk_i cycle with step(): the
 // SFR request and fetch bus of that cycle as the unit sees them; the registers, loader, port
-// arbiter, self-test, SRAM image and fetch state machine then hold their values for the next.
+// arbiter, access register, self-test, SRAM image and fetch state machine then hold their values
+// for the next. An access presented in cycle c is on the macro pins in c + 1.
 module ref_pmem #(
     parameter brio_pkg::brio_cfg_t CFG = brio_pkg::BRIO_CFG_DEFAULT
 );
@@ -13,8 +14,10 @@ module ref_pmem #(
   localparam int BASE = int'(CFG.pmem.base);
   localparam int BANK_WORDS = int'(PMEM_BANK_WORDS);
   localparam int WORDS = BANKS * BANK_WORDS;  // N of the March C- schedule
-  localparam int TEST_CYCLES = 15 * WORDS + 1;  // BUSY high: S + 1 .. S + 15N + 1
-  localparam int COMPARE_DELAY = 2;  // a read presented in c is compared (captured) in c + 2
+  localparam int TEST_CYCLES = 15 * WORDS + 2;  // BUSY high: S + 1 .. S + 15N + 2
+  // A read presented in c is on the pins in c + 1, taken at its end, and captured (a prefetch)
+  // or compared (the self-test) in c + 3.
+  localparam int COMPARE_DELAY = 3;
   localparam logic [7:0] BACKGROUND_0 = 8'h00;
   localparam logic [7:0] BACKGROUND_1 = 8'hFF;
   localparam logic [7:0] FETCH_DATA_RESET = 8'hFF;
@@ -24,6 +27,7 @@ module ref_pmem #(
     FETCH_IDLE,
     FETCH_WAIT1,
     FETCH_WAIT2,
+    FETCH_WAIT3,
     FETCH_READY,
     FETCH_DRIVE
   } fetch_state_t;
@@ -102,6 +106,9 @@ module ref_pmem #(
   bit por_active;
   access_t last_access;  // the access presented in the cycle step() applied last
   longint last_access_cycle;
+  // The access register: the access on the macro pins in the cycle after the latest step(), the
+  // one presented in the cycle that step() applied. rst_ni clears its request at once.
+  access_t pin_access;
   longint last_write_presented;  // the latest host write: commit and presentation
   longint last_write_commit;
   longint tests_started;
@@ -284,16 +291,12 @@ module ref_pmem #(
     return 1'b0;
   endfunction
 
-  // Power-on reset, asynchronous: the registers at once. A write the port was presenting in this
-  // cycle may or may not reach the array: its word becomes undefined.
+  // Power-on reset, asynchronous: the registers at once. A write on the macro pins in this cycle
+  // (presented in the previous one) may or may not reach the array: its word becomes undefined.
+  // No other word can change: a write still waiting or presented in this cycle never reaches the
+  // pins (Reset domains; Access register).
   task automatic por_reset();
-    bit write;
-    int word;
-    logic [7:0] data;
-    logic [2:0] element;
-    if (write_waiting) image.delete(write_word);
-    if (busy && test_access(int'(cycle - test_start_cycle), write, word, data, element) && write)
-      image.delete(word);
+    if (pin_access.valid && pin_access.write) image.delete(pin_access.word);
     en = 1'b0;
     wp = 1'b0;
     pointer = '0;
@@ -331,10 +334,19 @@ module ref_pmem #(
         kind: ACCESS_FETCH
     };
     last_access_cycle = -1;
+    pin_access = last_access;
     core_reset();
   endtask
 
   initial begin
+    pin_access = '{
+        valid: 1'b0,
+        write: 1'b0,
+        word: 0,
+        data: '0,
+        known: 1'b0,
+        kind: ACCESS_FETCH
+    };
     image.delete();
     clear_faults();
     tests_started = 0;
@@ -450,14 +462,24 @@ module ref_pmem #(
     end
     if (access.valid && read_previous) model_error("an access in a read's idle cycle");
 
-    // The access edge at the end of this cycle.
+    // The access register takes the access at the end of this cycle; its access edge ends the
+    // next. The image takes a write here already: the next cycle's access reaches the array one
+    // edge after it, so the order of accesses is kept, and a read takes the byte of every earlier
+    // write. A reset in the next cycle undoes it (por_reset).
     if (access.valid && access.write) image[access.word] = access.data;
     last_access = access;
     last_access_cycle = cycle;
+    pin_access = access;
 
-    // Fetch state machine (core domain).
+    // Fetch state machine (core domain). WAIT1 is L + 1 (the read on the pins), WAIT2 its idle
+    // cycle, WAIT3 L + 3, at whose end the fetch data register takes the byte, also when WAIT3 is
+    // left in that cycle.
     if (core_n) begin
       fetch_next = fetch_state;
+      if (fetch_state == FETCH_WAIT3) begin
+        fetch_data = fetch_byte;
+        fetch_data_known = fetch_byte_known;
+      end
       if (fetch.addr_load) begin
         fetch_next = fetch_request ? FETCH_WAIT1 : FETCH_IDLE;
       end else if (!fetch.rd_n_q || !fetch.wr_n_q || fetch.psen_rise || !en) begin
@@ -465,11 +487,8 @@ module ref_pmem #(
       end else begin
         case (fetch_state)
           FETCH_WAIT1: fetch_next = FETCH_WAIT2;
-          FETCH_WAIT2: begin
-            fetch_next = FETCH_READY;
-            fetch_data = fetch_byte;
-            fetch_data_known = fetch_byte_known;
-          end
+          FETCH_WAIT2: fetch_next = FETCH_WAIT3;
+          FETCH_WAIT3: fetch_next = FETCH_READY;
           FETCH_READY: if (!fetch.psen_n_q) fetch_next = FETCH_DRIVE;
           default: ;
         endcase

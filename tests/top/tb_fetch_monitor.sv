@@ -1,7 +1,8 @@
 // tb_fetch_monitor: watches code fetches at the DUT's pins. A reference of the specification's
 // strobe qualification, address load and fetch request says when a fetch may drive P0; it
 // scores the host's tPLIV sample of every fetch against the reference model's code byte,
-// measures the fetch latency (PSEN fall to p0_oe_o high) and the release at PSEN rise.
+// measures the fetch latency (PSEN fall to p0_oe_o high), the ALE-to-PSEN distance d of every
+// served fetch and the release at PSEN rise.
 module tb_fetch_monitor #(
     parameter brio_pkg::brio_cfg_t CFG = brio_pkg::BRIO_CFG_DEFAULT
 ) (
@@ -37,6 +38,8 @@ module tb_fetch_monitor #(
   localparam real EDGE_TOLERANCE_NS = 0.01;
   localparam real LATENCY_BOUND_NS = real'(LATENCY_BOUND) * CLK_NS + EDGE_TOLERANCE_NS;
   localparam real SETTLE_NS = 0.001;  // a gate delay: checks look just after each change
+  // Fetch latency budget: the byte is in the fetch data register by P when d = P - L >= 4.
+  localparam int DISTANCE_NEEDED = 4;
 
   typedef struct packed {
     logic       ale;
@@ -94,6 +97,9 @@ module tb_fetch_monitor #(
   int worst_latency[int];
   real worst_latency_ns[int];
   int served_count[int];
+  longint unsigned load_cycle;  // cycle L of the latest address load
+  int min_distance[int];  // per host rate: the smallest d of a fetch with a request
+  int short_distances[int];  // per host rate: fetches with a request and d < 4 (Bad input)
 
   // Counters the tests read.
   longint unsigned fetches_served;  // host samples equal to the model's code byte
@@ -207,6 +213,7 @@ module tb_fetch_monitor #(
     enabled = 1'b0;
     trace = $test$plusargs("FETCH_TRACE");
     load_address = 16'hFFFF;
+    load_cycle = 0;
     levels_high_at_load = 1'b0;
     en_at_load = 1'b0;
     psen_low = 1'b0;
@@ -236,6 +243,15 @@ module tb_fetch_monitor #(
   task automatic enable();
     enabled = 1'b1;
   endtask
+
+  // d = P - L of a fetch with a request, per host rate.
+  function automatic void note_distance(input int distance);
+    int khz;
+    khz = tb_top.u_xtal.khz;
+    if (!min_distance.exists(khz) || distance < min_distance[khz]) min_distance[khz] = distance;
+    if (!short_distances.exists(khz)) short_distances[khz] = 0;
+    if (distance < DISTANCE_NEEDED) short_distances[khz]++;
+  endfunction
 
   // The filter at edge k takes the pin sample of edge k - sync_stages, as in the bus monitor.
   // In cycle order: core reset, an address load, then the leaving conditions, then the steps.
@@ -271,6 +287,7 @@ module tb_fetch_monitor #(
       drive_allowed_prev = drive_allowed;
       if (ale_changed && !ale_filter.qualified) begin
         load_address = run_start_address;
+        load_cycle = tb_top.clk_cycles;
         load_pending = 1'b1;
         levels_high_at_load = psen_filter.qualified && rd_filter.qualified && wr_filter.qualified;
         request = 1'b0;
@@ -282,6 +299,7 @@ module tb_fetch_monitor #(
         fetch_state = F_IDLE;
       end else if (fetch_state == F_LOADED && !psen_filter.qualified) begin
         fetch_state = F_ACTIVE;
+        if (enabled && request && !uncertain) note_distance(int'(tb_top.clk_cycles - load_cycle));
       end
       drive_allowed = fetch_state == F_ACTIVE && (request || uncertain);
     end
@@ -486,6 +504,11 @@ module tb_fetch_monitor #(
           tb_top.TB_CFG_NAME, khz, worst_latency[khz], worst_latency_ns[khz], LATENCY_LIMIT);
       $display("INFO fetches driven at %0d kHz: %0d (specified worst case %0d cycles)", khz,
                served_count[khz], LATENCY_BUDGET);
+    end
+    foreach (min_distance[khz]) begin
+      $display(
+          "INFO fetch ALE-to-PSEN distance at %0d kHz: d at least %0d cycles, needed %0d; %0d fetches with d < %0d",
+          khz, min_distance[khz], DISTANCE_NEEDED, short_distances[khz], DISTANCE_NEEDED);
     end
     $display(
         "INFO fetches: served %0d, from unwritten words %0d, not served in the window %0d, outside %0d, uncertain %0d, cut by a core reset %0d; P0 releases at PSEN rise checked %0d, worst %.3f ns",

@@ -31,7 +31,8 @@ module tests_pmem #(
   localparam int WORDS = BANKS * BANK_WORDS;  // N of the self-test
   localparam int W_FIRST = int'(CFG.pmem.base) * BANK_WORDS;
   localparam int W_LAST = W_FIRST + WORDS - 1;
-  localparam longint unsigned BUSY_CYCLES = 64'(15 * WORDS + 1);
+  // BUSY high for 15N + 2 cycles (Memory self-test, End).
+  localparam longint unsigned BUSY_CYCLES = 64'(15 * WORDS + 2);
   localparam real CLK_NS = 1000.0 / 96.0;
   localparam int MIN_STROBE = int'(CFG.min_strobe);
   localparam real SHORT_PULSE_NS = real'(MIN_STROBE - 1) * CLK_NS - 2.0;  // always ignored
@@ -615,7 +616,7 @@ module tests_pmem #(
     end
   endtask
 
-  // March C- passing: BUSY 15N + 1 cycles, then DONE, no FAIL, the array all 00h.
+  // March C- passing: BUSY 15N + 2 cycles, then DONE, no FAIL, the array all 00h.
   task automatic t_selftest();
     longint dut_busy_fall;
     tb_top.set_watchdog(BUSY_CYCLES + WATCHDOG_MARGIN + 3000 * mc_cycles());

@@ -1,8 +1,9 @@
 // tb_pmem: unit bench of the program-memory emulator. Four brio_pmem instances with different
 // windows take one stimulus, the SFR request and fetch bus driven by the bench, each over its
 // brio_sram_1p_model banks; each is compared in every cycle with a ref_pmem of its configuration
-// (registers, fetch response, the SRAM access presented), and directed tests check the figures
-// of the Program-memory emulator chapter on the pins, cycle by cycle.
+// (registers, fetch response, the SRAM access on the macro pins, one cycle after the arbiter
+// presents it), and directed tests check the figures of the Program-memory emulator chapter on
+// the pins, cycle by cycle.
 module tb_pmem;
   import brio_pkg::*;
 
@@ -404,7 +405,8 @@ module tb_pmem;
   longint obs_cycle[NUM_DUTS][HISTORY];
   logic [7:0] obs_reg[NUM_DUTS][HISTORY][NUM_SWEEP];
   brio_fetch_rsp_t obs_fetch[NUM_DUTS][HISTORY];
-  access_obs_t obs_access[NUM_DUTS][HISTORY];  // the access presented in that cycle
+  // The access presented in that cycle, as the macro pins showed it in the next.
+  access_obs_t obs_access[NUM_DUTS][HISTORY];
   longint obs_access_cycle[NUM_DUTS][HISTORY];
 
   function automatic int sweep_index(input logic [7:0] offset);
@@ -474,12 +476,18 @@ module tb_pmem;
 
     initial req = '0;
 
-    // The model takes the cycle that ends at this edge; then the SRAM access the DUT presented
-    // in that cycle (its pins at the falling edge) must be the model's.
+    // The model takes the cycle that ends at this edge. The DUT's macro pins in that cycle (at
+    // the falling edge) must be the model's access register before it: the access presented in
+    // the cycle before. They are kept as that cycle's observation, the access it presented.
     always @(posedge clk) begin : step
       access_obs_t observed;
       int slot;
       int presenting;
+      access_obs_t model_pins;
+      model_pins.valid = u_model.pin_access.valid;
+      model_pins.write = u_model.pin_access.write;
+      model_pins.word  = 16'(u_model.pin_access.word);
+      model_pins.data  = u_model.pin_access.data;
       u_model.step(por_n, core_n, cyc_req, fetch_bus);
       observed   = '0;
       presenting = 0;
@@ -496,29 +504,30 @@ module tb_pmem;
             fail($sformatf("DUT %0d bank %0d: WEN = REN with MEN", dut, bank));
         end
       end
-      slot = int'(falling_cycle % HISTORY);
+      slot = int'((falling_cycle - 1) % HISTORY);
       obs_access[dut][slot] = observed;
-      obs_access_cycle[dut][slot] = falling_cycle;
+      obs_access_cycle[dut][slot] = falling_cycle - 1;
       if (compare_on && por_n) begin
         access_checks++;
         if (presenting > 1)
           fail($sformatf("DUT %0d: %0d banks accessed in one cycle", dut, presenting));
-        if (observed.valid != u_model.last_access.valid ||
-            (observed.valid && (observed.write != u_model.last_access.write ||
-             int'(observed.word) != u_model.last_access.word ||
-             (observed.write && observed.data != u_model.last_access.data)))) begin
+        if (observed.valid != model_pins.valid ||
+            (observed.valid && (observed.write != model_pins.write ||
+             observed.word != model_pins.word ||
+             (observed.write && observed.data != model_pins.data)))) begin
           fail($sformatf(
-               "DUT %0d cycle %0d: SRAM access valid %0b write %0b word %04h data %02h, model %0b %0b %04h %02h",
+               "DUT %0d cycle %0d: SRAM pins valid %0b write %0b word %04h data %02h, model (presented in cycle %0d) %0b %0b %04h %02h",
                dut,
                falling_cycle,
                observed.valid,
                observed.write,
                observed.word,
                observed.data,
-               u_model.last_access.valid,
-               u_model.last_access.write,
-               u_model.last_access.word,
-               u_model.last_access.data
+               falling_cycle - 1,
+               model_pins.valid,
+               model_pins.write,
+               model_pins.word,
+               model_pins.data
                ));
         end
       end
@@ -802,7 +811,7 @@ module tb_pmem;
   endfunction
 
   // Pointer write: both bytes, the low byte committing in cycle t. Pointer from t + 1, prefetch
-  // presented in t + 1 (EN = 0), PMDATA from t + 4.
+  // presented in t + 1 (EN = 0, on the pins in t + 2), PMDATA from t + 5.
   task automatic pointer_write_checked(input logic [15:0] address, output longint commit);
     write_only(OFS_PMPTRH, address[15:8]);
     commit = cycle + 2;
@@ -816,7 +825,7 @@ module tb_pmem;
         expect_no_access(dut, commit + 2, "the idle cycle after the prefetch");
       end else begin
         expect_no_access(dut, commit + 1, "pointer outside the window");
-        expect_byte(reg_at(dut, commit + 4, OFS_PMDATA), BYTE_UNUSED, $sformatf(
+        expect_byte(reg_at(dut, commit + 5, OFS_PMDATA), BYTE_UNUSED, $sformatf(
                     "DUT %0d PMDATA with the pointer outside the window", dut));
       end
       pointer_expected[dut] = address;
@@ -854,7 +863,7 @@ module tb_pmem;
   endtask
 
   // Data-port read with read done in D: the byte at the pointer (FFh outside the window);
-  // served: pointer + 1 from D + 1, prefetch in D + 1, the next byte from D + 4.
+  // served: pointer + 1 from D + 1, prefetch in D + 1, the next byte from D + 5.
   task automatic data_read_checked(input logic [7:0] want[NUM_DUTS], input bit want_known,
                                    input logic [7:0] next_byte, input bit next_known);
     logic [7:0] data[NUM_DUTS];
@@ -871,8 +880,12 @@ module tb_pmem;
           expect_access(dut, done_cycle + 1, 1'b1, 1'b0, dut_word(dut, pointer_expected[dut]),
                         8'h00, "prefetch after read done");
           if (next_known) begin
-            expect_byte(reg_at(dut, done_cycle + 4, OFS_PMDATA), next_byte, $sformatf(
-                        "DUT %0d PMDATA 4 cycles after read done", dut));
+            if (want_known) begin
+              expect_byte(reg_at(dut, done_cycle + 4, OFS_PMDATA), want[dut], $sformatf(
+                          "DUT %0d PMDATA 4 cycles after read done: still the byte read", dut));
+            end
+            expect_byte(reg_at(dut, done_cycle + 5, OFS_PMDATA), next_byte, $sformatf(
+                        "DUT %0d PMDATA 5 cycles after read done", dut));
           end
         end
       end else begin
@@ -887,8 +900,9 @@ module tb_pmem;
   // ------------------------------------------------------------------------------------------
   // pmem_reset: reset values, the reset-pending prefetch, core and power-on reset in operation
   // ------------------------------------------------------------------------------------------
-  // pmem_reset_cycle0: reset values from the first cycle out of reset (cycle 0); no access in
-  // cycle 0, the reset-pending prefetch in cycle 1 and PMDATA at 00h in cycles 0 to 3.
+  // pmem_reset_cycle0: reset values from the first cycle out of reset (cycle 0); no access on
+  // the pins in cycles 0 and 1, the reset-pending prefetch presented in cycle 1 and on the pins
+  // in cycle 2, and PMDATA at 00h in cycles 0 to 4.
   task automatic t_reset_cycle0(input longint cycle_zero);
     wait_cycle(cycle_zero + 6);
     for (int dut = 0; dut < NUM_DUTS; dut++) begin
@@ -898,15 +912,16 @@ module tb_pmem;
         expect_byte(reg_at(dut, cycle_zero, SWEEP_OFFSETS[index]), 8'h00, $sformatf(
                     "DUT %0d offset %02h after power-on", dut, SWEEP_OFFSETS[index]));
       end
-      for (longint at_cycle = cycle_zero; at_cycle < cycle_zero + 4; at_cycle++) begin
+      for (longint at_cycle = cycle_zero; at_cycle < cycle_zero + 5; at_cycle++) begin
         expect_byte(reg_at(dut, at_cycle, OFS_PMDATA), dut_in_window(dut, 16'h0000
                     ) ? 8'h00 : BYTE_UNUSED, $sformatf(
                     "DUT %0d PMDATA in cycle %0d after power-on", dut, at_cycle - cycle_zero));
       end
-      expect_no_access(dut, cycle_zero, "no access in cycle 0");
+      expect_no_access(dut, cycle_zero - 1, "no access on the pins in cycle 0");
+      expect_no_access(dut, cycle_zero, "no access presented in cycle 0");
       if (dut_in_window(dut, 16'h0000)) begin
         expect_access(dut, cycle_zero + 1, 1'b1, 1'b0, 0, 8'h00,
-                      "reset-pending prefetch in cycle 1");
+                      "reset-pending prefetch presented in cycle 1, on the pins in cycle 2");
         expect_no_access(dut, cycle_zero + 2, "idle cycle after the reset-pending prefetch");
       end else begin
         expect_no_access(dut, cycle_zero + 1, "reset-pending prefetch outside the window");
@@ -996,12 +1011,12 @@ module tb_pmem;
       write_only(OFS_PMCTL, 8'h02);
       data_write_checked(8'h5A, 1'b1);
       write_only(OFS_PMCTL, 8'h00);
-      // Back to the start: PMDATA from t + 4 is the first byte where the start is in a window.
+      // Back to the start: PMDATA from t + 5 is the first byte where the start is in a window.
       pointer_write_checked(start, at);
       for (int dut = 0; dut < NUM_DUTS; dut++) begin
         if (!dut_in_window(dut, start)) continue;
-        expect_byte(reg_at(dut, at + 4, OFS_PMDATA), image[0], $sformatf(
-                    "DUT %0d PMDATA 4 cycles after the pointer write", dut));
+        expect_byte(reg_at(dut, at + 5, OFS_PMDATA), image[0], $sformatf(
+                    "DUT %0d PMDATA 5 cycles after the pointer write", dut));
       end
       for (int index = 0; index < LOAD_BYTES; index++) begin
         logic [7:0] want[NUM_DUTS];
@@ -1009,8 +1024,8 @@ module tb_pmem;
         data_read_checked(want, 1'b1, (index + 1 < LOAD_BYTES) ? image[index+1] : 8'h00,
                           index + 1 < LOAD_BYTES);
       end
-      // A served write at the start again: PMDATA holds the old byte to t + 4 and reads the
-      // byte at the new pointer from t + 5.
+      // A served write at the start again: PMDATA holds the old byte to t + 5 and reads the
+      // byte at the new pointer from t + 6.
       pointer_write_checked(start, at);
       at = cycle + 2;
       plan_write(at, OFS_PMDATA, image[0]);
@@ -1019,17 +1034,19 @@ module tb_pmem;
         if (!dut_in_window(dut, start)) continue;
         pointer_expected[dut] = start + 16'd1;
         if (!dut_in_window(dut, start + 16'd1)) continue;
-        expect_byte(reg_at(dut, at + 4, OFS_PMDATA), image[0], $sformatf(
-                    "DUT %0d PMDATA 4 cycles after a data-port write", dut));
-        expect_byte(reg_at(dut, at + 5, OFS_PMDATA), image[1], $sformatf(
+        expect_byte(reg_at(dut, at + 5, OFS_PMDATA), image[0], $sformatf(
                     "DUT %0d PMDATA 5 cycles after a data-port write", dut));
+        expect_byte(reg_at(dut, at + 6, OFS_PMDATA), image[1], $sformatf(
+                    "DUT %0d PMDATA 6 cycles after a data-port write", dut));
       end
       wait_cycles(4);
     end
   endtask
 
   // ------------------------------------------------------------------------------------------
-  // pmem_fetch: the fetch path's timing for d = 1 .. 13 and its leaving conditions
+  // pmem_fetch: the fetch path's timing for d = 1 .. 13 and its leaving conditions: the read
+  // presented in L and on the pins in L + 1, the byte captured at the end of L + 3 (WAIT3),
+  // READY and select from L + 4, the drive from P + 1 for d >= 4 and from L + 5 below
   // ------------------------------------------------------------------------------------------
   localparam int NUM_FETCH_ADDRESSES = 3;
   localparam logic [15:0] FETCH_ADDRESSES[NUM_FETCH_ADDRESSES] = '{16'h0123, 16'h1456, 16'hE789};
@@ -1059,7 +1076,7 @@ module tb_pmem;
     plan_psen(load + longint'(distance), rise);
     ale_plan[rise+2] = 1'b1;
     wait_cycle(rise + 8);
-    drive_from = (distance >= 3) ? load + longint'(distance) + 1 : load + 4;
+    drive_from = (distance >= 4) ? load + longint'(distance) + 1 : load + 5;
     for (int dut = 0; dut < NUM_DUTS; dut++) begin
       bit served;
       served = dut_in_window(dut, address);
@@ -1074,7 +1091,7 @@ module tb_pmem;
         bit want_select;
         bit want_drive;
         response = fetch_at(dut, at);
-        want_select = served && at >= load + 3 && at <= rise;
+        want_select = served && at >= load + 4 && at <= rise;
         want_drive = served && at >= drive_from && at <= rise;
         expect_bit(response.select, want_select, $sformatf(
                    "DUT %0d fetch select at L + %0d (d = %0d)", dut, at - load, distance));
@@ -1105,10 +1122,10 @@ module tb_pmem;
   endtask
 
   task automatic t_fetch();
-    int depths[6];
+    int depths[7];
     longint load;
     longint at;
-    depths = '{3, 5, 6, 13, 1, 2};
+    depths = '{4, 5, 6, 13, 1, 2, 3};
     load_fetch_image();
     // EN = 0: no request, no drive.
     fetch_checked_disabled();
@@ -1185,7 +1202,8 @@ module tb_pmem;
                     "the next fetch's read in its L");
       expect_bit(fetch_at(dut, load + 6).select, 1'b1, "select in READY before the new load");
       expect_bit(fetch_at(dut, load + 7).select, 1'b0, "select in WAIT1 of the next fetch");
-      expect_bit(fetch_at(dut, load + 9).select, 1'b1, "select in READY of the next fetch");
+      expect_bit(fetch_at(dut, load + 9).select, 1'b0, "select in WAIT3 of the next fetch");
+      expect_bit(fetch_at(dut, load + 10).select, 1'b1, "select in READY of the next fetch");
       expect_bit(fetch_at(dut, load + 11).drive, 1'b0, "drive in the next fetch's P");
       expect_bit(fetch_at(dut, load + 12).drive, 1'b1, "drive after the next fetch's P");
     end
@@ -1392,7 +1410,7 @@ module tb_pmem;
   endtask
 
   // ------------------------------------------------------------------------------------------
-  // pmem_selftest: March C- over every bank, stuck-at faults, BUSY for 15N + 1 cycles
+  // pmem_selftest: March C- over every bank, stuck-at faults, BUSY for 15N + 2 cycles
   // ------------------------------------------------------------------------------------------
   localparam int FAULT_WORD_0 = 12'h123;
   localparam int FAULT_WORD_1 = BANK_WORDS + 12'h0A5;
@@ -1468,7 +1486,7 @@ module tb_pmem;
     core_reset_pulse(4);
     // DUT 0's schedule at the element boundaries (N = 4096).
     words = dut_words(0);
-    foreach (expected[dut]) end_cycle[dut] = start + 15 * longint'(dut_words(dut)) + 2;
+    foreach (expected[dut]) end_cycle[dut] = start + 15 * longint'(dut_words(dut)) + 3;
     for (int element = 1; element <= 5; element++) begin
       longint first_read;
       int first_word;
@@ -1488,19 +1506,22 @@ module tb_pmem;
                   "the last read in S + 15N - 1");
     expect_no_access(0, start + 15 * longint'(words), "no access in S + 15N");
     expect_no_access(0, start + 15 * longint'(words) + 1, "no access in S + 15N + 1");
-    // The prefetch of the end: BUSY reads 0 from t = S + 15N + 2, the prefetch in t.
+    expect_no_access(0, start + 15 * longint'(words) + 2, "no access in S + 15N + 2");
+    // The prefetch of the end: BUSY reads 0 from t = S + 15N + 3, the prefetch in t.
     at = end_cycle[0];
+    expect_byte(reg_at(0, at - 1, OFS_PMTSTAT), 8'h0D, "PMTSTAT in S + 15N + 2: still BUSY");
+    expect_byte(reg_at(0, at, OFS_PMTSTAT), 8'h0E, "PMTSTAT in S + 15N + 3: DONE");
     expect_access(0, at, 1'b1, 1'b0, 16'h0044, 8'h00, "prefetch as BUSY falls");
-    expect_byte(reg_at(0, at + 3, OFS_PMDATA), 8'h00, "PMDATA 3 cycles after the end");
+    expect_byte(reg_at(0, at + 4, OFS_PMDATA), 8'h00, "PMDATA 4 cycles after the end");
     wait_cycle(end_cycle[2] + 8);
     for (int dut = 0; dut < NUM_DUTS; dut++) begin
       longint measured;
       longint specified;
       logic [7:0] status;
-      specified = 15 * longint'(dut_words(dut)) + 1;
+      specified = 15 * longint'(dut_words(dut)) + 2;
       measured  = busy_last[dut] - busy_first[dut] + 1;
       $display(
-          "TARGET pmem_selftest banks=%0d: BUSY high %0d clk_i cycles from S + %0d; specified 15N + 1 = %0d",
+          "TARGET pmem_selftest banks=%0d: BUSY high %0d clk_i cycles from S + %0d; specified 15N + 2 = %0d",
           DUT_BANKS[dut], measured, busy_first[dut] - start, specified);
       if (busy_first[dut] != start + 1 || measured != specified) begin
         fail($sformatf(
@@ -1524,12 +1545,12 @@ module tb_pmem;
                     "DUT %0d PMTFEL", dut));
         expect_byte(reg_at(dut, cycle - 1, OFS_PMTFDAT), expected[dut].data, $sformatf(
                     "DUT %0d PMTFDAT", dut));
-        if (fail_first[dut] != start + expected[dut].read_step + 3) begin
+        if (fail_first[dut] != start + expected[dut].read_step + 4) begin
           fail($sformatf(
-               "DUT %0d: FAIL from S + %0d, specified S + %0d (the read's c + 3)",
+               "DUT %0d: FAIL from S + %0d, specified S + %0d (the read's c + 4)",
                dut,
                fail_first[dut] - start,
-               expected[dut].read_step + 3
+               expected[dut].read_step + 4
                ));
         end
       end else begin

@@ -1610,7 +1610,8 @@ module tb_pmem;
     por_n = 1'b1;
     core_n = 1'b1;
     cycle_zero = cycle;
-    wait_cycle(cycle_zero + 20);
+    // The access presented in a cycle is observed on the pins in the next.
+    wait_cycle(cycle_zero + 21);
     for (int dut = 0; dut < NUM_DUTS; dut++) begin
       for (longint at_cycle = cycle_zero; at_cycle < cycle_zero + 20; at_cycle++) begin
         expect_byte(reg_at(dut, at_cycle, OFS_PMTSTAT), 8'h00, "PMTSTAT after rst_ni in a test");

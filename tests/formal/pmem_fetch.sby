@@ -22,9 +22,9 @@ b0_n1: read_slang --no-synthesis-define -D FORMAL -G PMEM_BASE=0 -G PMEM_BANKS=1
 bf_n1: read_slang --no-synthesis-define -D FORMAL -G PMEM_BASE=15 -G PMEM_BANKS=1 brio_pkg.sv brio_pmem_fetch.sv fv_start.sv fv_pmem_fetch.sv --top fv_pmem_fetch
 be_n2: read_slang --no-synthesis-define -D FORMAL -G PMEM_BASE=14 -G PMEM_BANKS=2 brio_pkg.sv brio_pmem_fetch.sv fv_start.sv fv_pmem_fetch.sv --top fv_pmem_fetch
 b1_n4: read_slang --no-synthesis-define -D FORMAL -G PMEM_BASE=1 -G PMEM_BANKS=4 brio_pkg.sv brio_pmem_fetch.sv fv_start.sv fv_pmem_fetch.sv --top fv_pmem_fetch
-# Every check read, none dropped: the unit's 14 assertions and 7 covers and the harness's 2
-# assumptions.
-select -assert-count 23 t:$check
+# Every check read, none dropped: the unit's 15 assertions and 7 covers, and the harness's 2
+# assumptions, 5 assertions against its reference and 1 cover.
+select -assert-count 30 t:$check
 prep -top fv_pmem_fetch
 
 [files]

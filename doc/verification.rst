@@ -83,6 +83,13 @@ Benches
 |                            | the collision rules, every register, flag and output in every    |
 |                            | cycle                                                            |
 +----------------------------+------------------------------------------------------------------+
+| ``tb_pmem`` (unit)         | brio_pmem at four windows (one bank at 0000h, two at 1000h, four |
+|                            | at 0000h, two at E000h) on one stimulus, the SFR request and     |
+|                            | fetch bus driven by the bench, each against its ``ref_pmem`` in  |
+|                            | every cycle: every register, the fetch response, and the macro   |
+|                            | pins (``tb_sram_probe``, bound into each bank's model) in cycle  |
+|                            | c + 1 against the access the model presents in c                 |
++----------------------------+------------------------------------------------------------------+
 | ``tb_top`` (top)           | brio_ports at its pins: host BFM, pin model, serial peer,        |
 |                            | reference model, checks and functional coverage (below); the     |
 |                            | test programs ``tests_bus``, ``tests_timers``,                   |
@@ -344,6 +351,58 @@ test                       bench             checks                             
 ``t2_random``              tb_timer2         random writes around ticks, random inputs and   1, 2
                                              tick spacing, the oscillator stopping
 =========================  ================  ==============================================  =======
+
+Emulator unit tests (``tb_pmem``, ``tests/cases/unit.txt``), each on the bench's four windows:
+
+============================  ==============================================  =======
+test                          checks                                          seeds
+============================  ==============================================  =======
+``pmem_reset_cycle0``         reset values from cycle 0; no access on the     1
+                              pins in cycles 0 and 1, the reset-pending
+                              prefetch presented in cycle 1 (on the pins in
+                              2), PMDATA 00h in cycles 0 to 4
+``pmem_reset``                core and power-on reset in operation:           1
+                              registers at reset, PMCTL and the pointer kept
+                              by a core reset, the SRAM kept by both
+``pmem_reset_between_edges``  ``rst_ni`` falling 4.6 ns into a cycle during   1
+                              a served data-port write (in W + 1, the cycle
+                              it is presented, and W + 2, the cycle it is on
+                              the pins), during a fetch with a write waiting
+                              (L and L + 1) and during the self-test (M0,
+                              M1's idle slot and write): every bank's A_ADDR
+                              and A_DIN watched at each change and A_MEN,
+                              A_WEN and A_REN for a rise, to the next edge
+                              and on while ``rst_ni`` holds and up to cycle
+                              2 out of reset; the words around each write
+                              and 0000h scored after the reset
+``pmem_loader``               pointer, data port, post-increment and its      1, 2
+                              carry, the wrap at FFFFh, write-protect, the
+                              pointer outside the window, the loader timing
+                              table (PMDATA from t + 5 after a pointer
+                              write, t + 6 after a data-port write, D + 5
+                              after read done)
+``pmem_fetch``                d = 1 to 6 and 13: the read presented in L,     1, 2
+                              select from L + 4, drive from P + 1 for d >= 4
+                              and from L + 5 below; EN = 0, outside the
+                              window, PSEN low at the load; RD, WR, EN = 0,
+                              a new address load and a core reset ending
+                              the fetch; two PSEN pulses after one ALE
+``pmem_arbiter``              a fetch never waits; a host write 2 or 3        1, 2
+                              cycles after W behind a fetch read or a
+                              prefetch; the prefetch rules with EN = 1 and 0
+``pmem_selftest``             March C- on every window with stuck-at faults:  1
+                              the schedule at each element's first word,
+                              FAIL from the failing read's c + 4 and the
+                              first-failure registers, BUSY 15N + 2 cycles
+                              from S + 1 (the ``TARGET pmem_selftest``
+                              lines), the prefetch as BUSY falls, the array
+                              00h after it
+``pmem_refusal``              START refused with EN = 1, WP = 1 and while     1
+                              BUSY; START = 0 does nothing; ``rst_ni``
+                              stopping a running test
+``pmem_random``               random loader traffic, fetches, EN and WP       1, 2
+                              changes, strobe overlaps and core resets
+============================  ==============================================  =======
 
 Top-level bus and port tests, ``tests_bus`` (``tests/cases/top_bus.txt``, and
 ``tests/cases/top_configs.txt`` for the configurations other than ``default``):
@@ -1120,9 +1179,11 @@ assertions hold there too; each is also proved alone, with free inputs.
    * - brio_pmem_fetch (``pmem_fetch``), alone with a free fetch bus
      - windows (base, banks) (0, 1), (F, 1), (E, 2), (1, 4): 4 proofs, 2 covers
      - drive exactly in DRIVE and only with select; DRIVE only from READY with PSEN qualified
-       low and RD and WR high; the fetch data register changes only at the end of WAIT2; the
+       low and RD and WR high; the fetch data register changes only at the end of WAIT3; the
        request only in the window with EN and every strobe high; one PSEN low interval an
-       address load
+       address load; and, against the harness's own reference of the chapter's state machine
+       (WAIT1 to WAIT3, the byte taken at the end of WAIT3): the request and its address,
+       select from L + 4, drive and the fetch data register, cycle by cycle
    * - brio_qport (``qport``)
      - with the drive modes, and without them: 2 proofs, 1 cover
      - never ``pin_o`` 0 with ``pin_pu_o`` 1; ``pin_pu_o`` only in quasi-bidirectional mode
@@ -1424,10 +1485,12 @@ What the bench adds for the emulator:
   ``min_strobe`` + 1 cycles (never over 8), checks the byte on ``p0_ad_o`` at that edge and
   its stability, fails a drive that outlasts the PSEN rise by more than 1 ps, and prints the
   worst per rate (``FETCH_LATENCY``, collected by ``tests/run_tests.sh`` as
-  ``READ_LATENCY`` is). Where EN changes during a fetch, either outcome is accepted, and a
-  fetch cut by a core reset is judged by ``tb_top``'s reset check alone; both are counted
-  apart. ``+FETCH_TRACE`` prints every address load with its request, every PSEN edge and
-  every fetch drive.
+  ``READ_LATENCY`` is). It also prints the smallest ALE-to-PSEN distance d = P - L of the
+  requested fetches per rate, against the 4 cycles the byte needs (*Fetch latency budget*),
+  and how many fetches had less. Where EN changes during a fetch, either outcome is
+  accepted, and a fetch cut by a core reset is judged by ``tb_top``'s reset check alone;
+  both are counted apart. ``+FETCH_TRACE`` prints every address load with its request,
+  every PSEN edge and every fetch drive.
 - **Written words only.** The SRAM starts from the simulator's random state, so a served
   fetch is scored only where the model holds the word as written since power-on
   (``code_known``); the tests fetch only words they have written (free-running fetches stay
@@ -1472,7 +1535,7 @@ test                          checks                                            
                               are not served, the SRAM keeps its bytes
 ``pmem_selftest``             figure: a start written on the held bus, BUSY     pmem, pmem_slow (1)
                               timed on the latched PMTSTAT at ``p0_ad_o``
-                              against 15N + 1 cycles from the commit and
+                              against 15N + 2 cycles from the commit and
                               against the model's BUSY; DONE, no FAIL,
                               first-failure registers 00h, the array 00h
 ``pmem_selftest_fault``       a stuck-at-1 cell (last bank) and a stuck-at-0    pmem, pmem_slow (1)

@@ -1922,6 +1922,8 @@ module tb_pmem;
     longint counts[7];
     cyc_req = '0;
     cyc_req.offset = IDLE_OFFSET;
+    // No pins seen before the first falling edge: the first cycle's check reads no access.
+    foreach (probe_pins[dut, bank]) probe_pins[dut][bank] = '0;
     fetch_bus = '0;
     fetch_bus.psen_n_q = 1'b1;
     fetch_bus.rd_n_q = 1'b1;

@@ -7,6 +7,10 @@ read_sdc [file join $::env(RESULTS) 6_final.sdc]
 read_spef [file join $::env(RESULTS) 6_final.spef]
 # The reset trees are buffered now: time the release of por_rst_n and core_rst_n.
 set sta_recovery_removal_checks_enabled 1
+# core_rst_n also asserts at a clk_i edge on a host RST, and its fall reaches other flops' D pins
+# through the cleared flops' reset-to-output arcs (the emulator's fetch request into its access
+# register, say); OpenSTA leaves those arcs out by default, so they are timed here as well.
+set sta_preset_clear_arcs_enabled 1
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]

@@ -799,8 +799,9 @@ SRAM contents                                    none         no reset; undefine
 
 The SRAM keeps its contents across ``rst_ni`` and a host RST while powered, except the word
 being written if ``rst_ni`` asserts in the cycle of a write (the cycle the write is on the
-macro pins: the asynchronous reset of the access register's request flop can drop A_MEN
-inside the macro's setup or hold window). No other word can change, as the macro's
+macro pins) or within the macro's hold time after its access edge: the asynchronous reset
+of the access register's request flop can drop A_MEN inside the macro's setup or hold
+window. No other word can change, as the macro's
 address and data change only at clk_i edges (Access register). A host RST leaves the
 access register alone: a fetch read already on the pins completes, and its byte is not
 taken. After power-on software must load or test before it enables fetches.

@@ -61,10 +61,11 @@ set_output_delay $io_budget -clock clk_i [get_ports rst_host_o]
 # arrival against clk_i is not a timed path (the release is resynchronized by design).
 set_false_path -from [get_ports rst_ni]
 # The synchronized resets por_rst_n and core_rst_n leave reset-synchronizer flops clocked by
-# clk_i, so their release (and core_rst_n's synchronous assertion on a host RST) is timed as
-# recovery and removal at every flop's asynchronous pin, which the timer checks by default.
-# The pre-placement timing turns these checks off, the reset trees being unbuffered there;
-# the layout times them from placement on.
+# clk_i, so their release is timed as recovery and removal at every flop's asynchronous pin.
+# core_rst_n's synchronous assertion on a host RST reaches other flops' D pins through the
+# cleared flops' reset-to-output arcs, which the layout's timing (sta_layout.tcl) enables, as
+# the timer leaves them out by default. The pre-placement timing turns these checks off, the
+# reset trees being unbuffered there; the layout times them from placement on.
 
 # p0_oe_o is the read drive flop gated by the raw rd_ni, wr_ni and psen_ni, and with the
 # emulator also its fetch drive flop gated by the same pins, so P0 releases within a gate

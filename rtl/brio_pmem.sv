@@ -591,8 +591,10 @@ module brio_pmem #(
         {access_we, access_word, access_wdata}
     ));
   end
-  a_no_pin_request_after_reset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !out_of_reset_q |-> !access_req_q);
+  // Nothing is presented in the first cycle out of reset, so no bank sees an access at the
+  // release edge or in the cycle after it.
+  a_no_access_at_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !out_of_reset_q |-> !access_valid);
 
   // The fields without reset change only at an edge with a presented access; no disable:
   // they hold through a reset as well.

@@ -1,9 +1,8 @@
 // tb_pmem: unit bench of the program-memory emulator. Four brio_pmem instances with different
-// windows take one stimulus, the SFR request and fetch bus driven by the bench, each over its
-// brio_sram_1p_model banks; each is compared in every cycle with a ref_pmem of its configuration
-// (registers, fetch response, the SRAM access on the macro pins, one cycle after the arbiter
-// presents it), and directed tests check the figures of the Program-memory emulator chapter on
-// the pins, cycle by cycle.
+// windows take one stimulus (SFR request and fetch bus), each over its brio_sram_1p_model banks
+// and compared in every cycle with a ref_pmem of its configuration (registers, fetch response,
+// the SRAM access on the macro pins a cycle after the arbiter presents it); directed tests
+// check the Program-memory emulator chapter's figures on the pins, cycle by cycle.
 module tb_pmem;
   import brio_pkg::*;
 

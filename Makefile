@@ -22,9 +22,10 @@ UNIT_BINS := $(foreach tb,$(UNIT_BENCHES),$(BUILD)/unit/$(tb)/V$(tb))
 # test and make coverage: each run of make test writes its own data file into COV_DATA.
 COV_FLAGS := --coverage-line --coverage-user +define+TB_COVERAGE
 COV_DATA = $(BUILD)/coverage
+# -Og, not -Os: top_default's fast C++ in 75 CPU-s, not 171, and its runs no slower (make test).
 VERILATOR_SIM := verilator --binary --timing --assert --timescale 1ns/1ps -j 2 \
   --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style -Werror-USERERROR \
-  $(COV_FLAGS)
+  $(COV_FLAGS) -MAKEFLAGS OPT_FAST=-Og
 VERILATOR_LINT := verilator --lint-only -Wall rtl/lint.vlt
 # Verilator's gate pass takes about 47 of the 53 CPU-s that Verilator spends on tb_top, and
 # without it the generated C++ is within 0.1% of the size and runs as fast.

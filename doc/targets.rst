@@ -65,13 +65,19 @@ with its reason.
 |                          | configuration through floorplan, placement,  |                       |
 |                          | clock tree, routing and fill, then times the |                       |
 |                          | routed design with its extracted parasitics  |                       |
-|                          | at both corners: setup, hold, and recovery   |                       |
-|                          | and removal of ``por_rst_n`` and             |                       |
-|                          | ``core_rst_n``. A short script prints the    |                       |
-|                          | figures and fails on a negative slack, an    |                       |
-|                          | ideal clock, the bound missed, an unrouted   |                       |
-|                          | net, a DRC or antenna violation, or a        |                       |
-|                          | missing report.                              |                       |
+|                          | at both corners: setup, hold (reset-to-output|                       |
+|                          | arcs included, so the core reset's assertion |                       |
+|                          | on a host RST is timed), and recovery and    |                       |
+|                          | removal of ``por_rst_n`` and ``core_rst_n``; |                       |
+|                          | also the read-latency port paths (RD or PSEN |                       |
+|                          | to its first synchronizer flop, the drive    |                       |
+|                          | flops to ``p0_oe_o``), which together must   |                       |
+|                          | stay within one clk_i period. A short script |                       |
+|                          | prints the figures and fails on a negative   |                       |
+|                          | slack, an ideal clock, the bound missed, the |                       |
+|                          | port paths over the period, an unrouted net, |                       |
+|                          | a DRC or antenna violation, or a missing     |                       |
+|                          | report.                                      |                       |
 +--------------------------+----------------------------------------------+-----------------------+
 
 The first three targets are checked inside the normal test run, with assertions on. A run
@@ -82,40 +88,51 @@ log records the figure and not just the verdict.
 Layout and gate-level results
 -----------------------------
 
-``make pnr NUM_CORES=3`` at commit d3e6b8e (the default configuration; ``flow/check_layout.sh``
-reads the figures from the routed design's reports):
+``make pnr NUM_CORES=3`` of the default configuration at commit d4c7dea and of the one-bank
+emulator (``FLOW_CFG=pmem``) at commit 05ce643, each routed design timed again with
+``flow/sta_layout.tcl`` of commit a1ce475 (``flow/check_layout.sh`` reads the figures from the
+routed design's reports). The synthesized netlists of the final tree are identical to these
+two. Figures are slow / fast corner, in ns:
 
-+--------------------------------------------+----------------+----------------+
-| figure                                     | slow corner    | fast corner    |
-+============================================+================+================+
-| worst setup slack, ns (the ``rd_ni`` to    | 0.878          | 1.260          |
-| ``p0_oe_o`` bound)                         |                |                |
-+--------------------------------------------+----------------+----------------+
-| worst hold slack, ns                       | 0.193          | 0.022          |
-+--------------------------------------------+----------------+----------------+
-| total negative slack, setup and hold, ns   | 0.000, 0.000   | 0.000, 0.000   |
-+--------------------------------------------+----------------+----------------+
-| ``por_rst_n`` recovery, removal slack, ns  | 7.855, 0.567   | 9.171, 0.166   |
-+--------------------------------------------+----------------+----------------+
-| ``core_rst_n`` recovery, removal slack, ns | 7.476, 0.572   | 9.015, 0.172   |
-+--------------------------------------------+----------------+----------------+
-| ``rd_ni``, ``wr_ni`` to ``p0_oe_o`` (6.0   | 0.88, 0.93     | 1.26, 1.28     |
-| ns bound) slack, ns                        |                |                |
-+--------------------------------------------+----------------+----------------+
-| total power at the default activity, mW    | 2.937          | --             |
-+--------------------------------------------+----------------+----------------+
++--------------------------------------------+---------------------+---------------------+
+| figure                                     | default             | emulator, one bank  |
++============================================+=====================+=====================+
+| worst setup slack                          | 0.881 / 1.262       | 0.689 / 1.188       |
++--------------------------------------------+---------------------+---------------------+
+| worst hold slack                           | 0.195 / 0.022       | 0.550 / 0.100       |
++--------------------------------------------+---------------------+---------------------+
+| total negative slack, setup and hold       | 0 / 0               | 0 / 0               |
++--------------------------------------------+---------------------+---------------------+
+| ``por_rst_n`` recovery, removal slack      | 7.453, 0.569 /      | 6.765, 0.831 /      |
+|                                            | 8.998, 0.167        | 8.742, 0.255        |
++--------------------------------------------+---------------------+---------------------+
+| ``core_rst_n`` recovery, removal slack     | 6.879, 0.439 /      | 6.849, 0.923 /      |
+|                                            | 8.756, 0.116        | 8.746, 0.310        |
++--------------------------------------------+---------------------+---------------------+
+| ``rd_ni``, ``wr_ni`` (, ``psen_ni``) to    | 0.88, 0.94 /        | 0.72, 0.91, 0.69 /  |
+| ``p0_oe_o`` (6.0 ns bound) slack           | 1.26, 1.29          | 1.20, 1.28, 1.19    |
++--------------------------------------------+---------------------+---------------------+
+| read-latency port paths: input side (RD,   | -0.148 + 1.280 =    | -0.305 + 1.656 =    |
+| PSEN to the first synchronizer flop, with  | 1.132 /             | 1.371 /             |
+| setup, less clock latency) + drive flop to | -0.106 + 0.572 =    | -0.219 + 0.765 =    |
+| ``p0_oe_o``, against 10.416                | 0.466               | 0.556               |
++--------------------------------------------+---------------------+---------------------+
+| total power at the default activity, mW    | 2.859               | 4.501               |
++--------------------------------------------+---------------------+---------------------+
 
 Both corners use the flow's extracted parasitics of the routed design and the propagated clock,
-with 0.30 ns setup and 0.10 ns hold uncertainty. The same run: 2,145 cells (fillers, decaps and
-antenna diodes not counted), a core of 88,594 um2 at 43 percent utilization, every net routed, 0
-router DRC violations after the last iteration and 0 antenna violations. Two earlier runs of the
-same flow files (commits 790fd0c and 5d62d0d, before the supervisor's files joined the
-repository) gave worst setup and hold slacks within 5 ps of these, 2,047 cells and no
-violation.
+with 0.30 ns setup and 0.10 ns hold uncertainty (0.35 ns hold at the SRAM macro's clock pin).
+Default: 2,100 cells (fillers, decaps and antenna diodes not counted), a core of 85,921 um2 at
+44 percent utilization. Emulator: 3,812 cells, 586 of them hold buffers, and the macro in a
+299,714 um2 core at 71 percent; its hold into the macro is met with a 0.20 ns hold-repair
+margin (``HOLD_SLACK_MARGIN`` in ``flow/config_pmem.mk``), after two earlier layouts without
+it missed by 0.13 and 0.081 ns. Both: every net routed, 0 router DRC violations after the last
+iteration and 0 antenna violations.
 
-``make gates`` on the netlists of the d3e6b8e layout run, with the bench of commit 23fab70
-(where a netlist build leaves out the checks that read internal nets), as at commits 790fd0c
-and 5d62d0d before it (the synthesized ``1_2_yosys.v`` and the routed ``6_final.v``), with the same results:
+``make gates`` on the netlists of the default layout of d4c7dea (the synthesized
+``1_2_yosys.v`` and the routed ``6_final.v``; a netlist build leaves out the checks that read
+internal nets), with the same results as on the earlier layouts of d3e6b8e, 790fd0c and
+5d62d0d:
 
 +----------------------------------------------------+-------------+-------------+
 | run                                                | synthesized | routed      |

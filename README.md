@@ -62,15 +62,16 @@ make lint test elab formal coverage
 
 - `make lint`: Verilator `-Wall` on the default top and ten other configurations (the
   supervisor, the emulator with one and with four banks, eight ports and a sparse set with
-  both port extensions, the port extensions with no port), slang with `-Wextra -Werror` on
-  the same eleven, and Verible's format check of every SystemVerilog file.
+  both port extensions, the port extensions with no port, and the two slowest legal strobe
+  paths), slang with `-Wextra -Werror` on the same eleven, and Verible's format check of
+  every SystemVerilog file.
 - `make test`: builds the unit benches and one top-level bench per configuration named in
   the test lists, every bench with Verilator line, branch and covergroup coverage; runs every
   line of `tests/cases/unit.txt` and `tests/cases/top_*.txt` in parallel (each from a random
   initial state, assertions on, each writing its coverage data into `build/coverage`), then
   the sigrok-cli check. It prints one line per run, the measured targets and the count; it
   fails on any failing run that is not in `tests/cases/known_issues.txt` (there is none).
-- `make elab`: Yosys reads the design through slang in 623 configurations, in sets each
+- `make elab`: Yosys reads the design through slang in 615 configurations, in sets each
   crossed in full: every combination of `has_t01`, `has_t2`, `has_uart`, the supervisor,
   `portx.modes`, `portx.pcint` and `pmem.banks` (0, 1, 2, 4) at the default ports; the
   release-2 units with the sparse port set A1h; every release-1 port set with every release-1
@@ -79,9 +80,9 @@ make lint test elab formal coverage
   `min_strobe`) pair with and without the emulator, the supervisor and the port modes; and
   the emulator's window at bases 1h, Ch and Fh. It fails on a latch, a combinational loop,
   an undriven or multiply driven net, or an emulator configuration without exactly
-  `pmem.banks` macros; it also checks that `sync_stages` 1 and 4, `min_strobe` 1 and 5,
-  `pmem.banks` 3 and 8 and a window past FFFFh each stop both read_slang and Verilator with
-  the design's message.
+  `pmem.banks` macros; it also checks that `sync_stages` 1 and 4, `min_strobe` 1 and 5, the
+  pair (`sync_stages`, `min_strobe`) = (3, 4), `pmem.banks` 3 and 8 and a window past FFFFh
+  each stop both read_slang and Verilator with the design's message.
 - `make formal`: 66 SymbiYosys tasks (36 k-induction proofs, 30 cover runs) of the strobe filter,
   bus front end with and without the emulator, the emulator's fetch unit, Timers 0/1 and 2,
   external-interrupt flags, interrupt combiner, reset controller, reset synchronizer,
@@ -98,8 +99,10 @@ Outside CI:
 - `make synth` (`FLOW_CFG=base`, the default top, or `FLOW_CFG=pmem`, a one-bank emulator with
   its macro): synthesis and pre-placement timing at both corners.
 - `make pnr` (same `FLOW_CFG`): the stock OpenROAD flow to the routed layout, timed at both
-  corners with extracted parasitics; `flow/check_layout.sh` fails on a missing report or
-  figure, a negative slack, a DRC or an antenna violation.
+  corners with extracted parasitics, reset-to-output arcs included; `flow/check_layout.sh`
+  fails on a missing report or figure, a negative slack, the read-latency port paths (RD or
+  PSEN to its first synchronizer flop, the drive flops to `p0_oe_o`) above one clk_i period
+  together, a DRC or an antenna violation.
 - `make gates` (after `make pnr`): the synthesized and routed netlists in Icarus from X with
   `tests/gates/tb_gates.sv`, and the runs of `tests/gates/netlist_tests.txt` on them in
   Verilator.
@@ -127,7 +130,7 @@ current folder unless `+verilator+coverage+file+<file>` names another.
 | `port_en` | 0Fh | one bit per port, P7..P0 (P4..P7: the eight-port expander) |
 | `has_t01`, `has_t2`, `has_uart` | 1 | build Timers 0/1, Timer 2, the serial port |
 | `sync_stages` | 2 | synchronizer depth, 2 or 3 |
-| `min_strobe` | 2 | samples an ALE, RD, WR or PSEN level must hold, 2 to 4 |
+| `min_strobe` | 2 | samples an ALE, RD, WR or PSEN level must hold, 2 to 4; 4 with `sync_stages` 2 only, as `sync_stages` + `min_strobe` + 1 must stay within 7 clk_i cycles (the read-latency budget keeps the eighth for the port paths) |
 | `rstsup.built` | 0 | build the reset supervisor (registers 90h-94h) |
 | `rstsup.tick_cycles`, `hold_ticks`, `debounce_ticks`, `osc_timeout_ticks` | 96, 50000, 10000, 10 | the supervisor's tick and times (1 us ticks: 50 ms hold, 10 ms debounce, 10 us oscillator timeout) |
 | `rstsup.wdt_locked` | 0 | watchdog on from power-on and locked on |
@@ -176,12 +179,12 @@ specification's):
 
 | target | measured |
 |---|---|
-| read latency at most 8 clk_i cycles (83 ns) | worst 5 cycles (52.1 ns) at 1.2, 6 and 12 MHz in `default` and in every other configuration with `sync_stages` 2 and `min_strobe` 2; 8 cycles (83.3 ns) in `slow_sync` (`sync_stages` 3, `min_strobe` 4), within the limit |
+| read latency at most 8 clk_i cycles (83 ns) | worst 5 cycles (52.1 ns) at 1.2, 6 and 12 MHz in `default` and in every other configuration with `sync_stages` 2 and `min_strobe` 2; 7 cycles (72.9 ns) at the slowest legal pairs, in `slow_sync` (`sync_stages` 3, `min_strobe` 3) and `pmem_slow` (2, 4), in zero-delay simulation; the eighth cycle is the port paths', at most 1.371 ns on the routed designs (`make pnr`, below) |
 | Timer 0, mode 1, 65536 - 50000: an overflow every 600,000 oscillator periods over three overflows | intervals 600000, 600000, 600000 periods (`timer0_50000`) |
 | serial mode 2: 64 (SMOD 0) and 32 (SMOD 1) oscillator periods a bit, each `txd_o` edge within one clk_i period (10.42 ns) of ideal | largest edge error 9.47 ns (SMOD 0) and 7.26 ns (SMOD 1) at 11.059 MHz (`uart_mode2_period`) |
-| code byte on P0 within 8 clk_i cycles of `psen_ni` falling, on every served fetch at 1.2, 6 and 12 MHz (FETCH_LATENCY) | worst 5 cycles (52.1 ns) in `pmem` (4 banks, base 0); 8 cycles (83.3 ns) in `pmem_slow` (1 bank at base 1, `sync_stages` 3, `min_strobe` 4), within the limit |
+| code byte on P0 within 8 clk_i cycles of `psen_ni` falling, on every served fetch at 1.2, 6 and 12 MHz (FETCH_LATENCY) | worst 5 cycles (52.1 ns) in `pmem` (4 banks, base 0); 7 cycles (72.9 ns) in `pmem_slow` (1 bank at base 1, `sync_stages` 2, `min_strobe` 4), in zero-delay simulation, the eighth cycle kept for the port paths; ALE to PSEN at least 7 cycles at 12 MHz where the fetch needs 4 |
 | P0 released within a gate delay of `psen_ni` rising | 0.000 ns in simulation on every served fetch, the fetch monitor's worst per run (the path is the `set_max_delay` bound of `flow/constraints.sdc`) |
-| self-test BUSY for 15N + 1 clk_i cycles | 61,441 / 122,881 / 245,761 cycles for 1, 2 and 4 banks (`tb_pmem pmem_selftest`); 245,761 in `pmem` and 61,441 in `pmem_slow` at the top, equal to the model |
+| self-test BUSY for 15N + 2 clk_i cycles | 61,442 / 122,882 / 245,762 cycles for 1, 2 and 4 banks (`tb_pmem pmem_selftest`); 245,762 in `pmem` and 61,442 in `pmem_slow` at the top, equal to the model |
 | accelerated pull-up window 2P .. 3P + 1 clk_i cycles (PU_WINDOW) | 17-24 cycles at 12 MHz (16..25), 33-47 at 6 MHz (32..49), 162-240 at 1.2 MHz (160..241) in `portx` |
 | pull-up window with `xtal_i` stopped: 255 cycles (PU_WINDOW_XTAL_STOP) | 255 cycles in `portx`, `ports8` and `modes_only` |
 | pin change to `irq_no`: `sync_stages` + 1 to + 2 clk_i periods (PCINT_LATENCY) | 3.018 to 3.990 periods at 12 MHz and 3.024 to 3.951 at 6 MHz in `portx` |
@@ -194,48 +197,46 @@ last edge; watchdog timeouts 2^(10+WDSEL) x 4 cycles for WDSEL 0 to 7 (4,096 to 
 the early warning at half of each; the locked watchdog 524,288 cycles from the core's
 release. `rst_host_o` is compared with the reference model in every clk_i cycle.
 
-Layout of the default top, `make pnr NUM_CORES=3` on commit 95c3760 (the RTL of release 1.0
-and the supervisor; IHP SG13G2, clk_i at 96 MHz, delays on every port, 0.30 ns setup and
-0.10 ns hold clock uncertainty, propagated clock, parasitics extracted from the routed
-design). The release-2 RTL changes the default top only by the `read_done` flop of the bus
-front end and the constant `pin_pu_o` ports; that layout was not rerun.
+Layouts, `make pnr NUM_CORES=3` (IHP SG13G2, clk_i at 96 MHz, delays on every port, 0.30 ns
+setup and 0.10 ns hold clock uncertainty, 0.35 ns hold at the SRAM macro's clock pin,
+propagated clock, parasitics extracted from the routed design): the default top on commit
+d4c7dea and the one-bank emulator (`FLOW_CFG=pmem`, with the access register) on commit
+05ce643, both timed again with `flow/sta_layout.tcl` of commit a1ce475 (reset-to-output arcs
+and the port paths). The synthesized netlists of the runs below are identical to the two laid
+out, so both layouts stand for this tree.
 
-| figure | slow (1.08 V, 125 C) | fast (1.32 V, -40 C) |
+| figure, slow (1.08 V, 125 C) / fast (1.32 V, -40 C) | default | emulator, one bank |
 |---|---|---|
-| worst setup slack (the `rd_ni` to `p0_oe_o` bound) | +0.878 ns | +1.260 ns |
-| worst hold slack | +0.193 ns | +0.022 ns |
-| total negative slack, setup / hold | 0 / 0 | 0 / 0 |
-| `por_rst_n` recovery / removal slack | +7.855 / +0.567 ns | +9.171 / +0.166 ns |
-| `core_rst_n` recovery / removal slack | +7.476 / +0.572 ns | +9.015 / +0.172 ns |
-| `rd_ni`, `wr_ni` to `p0_oe_o` (6.0 ns bound) slack | +0.88, +0.93 ns | +1.26, +1.28 ns |
+| worst setup slack | +0.881 / +1.262 ns | +0.689 / +1.188 ns |
+| worst hold slack | +0.195 / +0.022 ns | +0.550 / +0.100 ns (into the macro's A_REN) |
+| total negative slack, setup and hold | 0 | 0 |
+| `por_rst_n` recovery / removal slack | +7.453 / +0.569, +8.998 / +0.167 ns | +6.765 / +0.831, +8.742 / +0.255 ns |
+| `core_rst_n` recovery / removal slack | +6.879 / +0.439, +8.756 / +0.116 ns | +6.849 / +0.923, +8.746 / +0.310 ns |
+| `rd_ni`, `wr_ni` (, `psen_ni`) to `p0_oe_o`, 6.0 ns bound, slack | +0.88, +0.94 / +1.26, +1.29 ns | +0.72, +0.91, +0.69 / +1.20, +1.28, +1.19 ns |
+| read-latency port paths, input + output, against 10.416 ns | 1.132 / 0.466 ns | 1.371 / 0.556 ns |
+| cells, core | 2,100; 85,921 um2 at 44% | 3,812 (586 hold buffers) and the macro; 299,714 um2 at 71% |
+| power at the flow's default activity, slow corner | 2.859 mW | 4.501 mW |
 
-2,145 cells, a core of 88,594 um2 at 43% utilization, 2.937 mW at the slow corner (the
-flow's default switching activity), every net routed, 0 router DRC violations, 0 antenna
-violations. (The same figures as the earlier run on d3e6b8e.)
+Both: every net routed, 0 router DRC violations, 0 antenna violations. The emulator layout
+meets fast-corner hold into the macro with `HOLD_SLACK_MARGIN` 0.20 ns in
+`flow/config_pmem.mk` (see Known issues).
 
-`make synth` and `make synth FLOW_CFG=pmem` on commit b2f3276 (both corners, pre-placement):
+`make synth` on commit a1ce475 and `make synth FLOW_CFG=pmem` on commit e378296 (both corners,
+pre-placement; no RTL change between them reaches a netlist):
 
 | figure | `FLOW_CFG=base` (default) | `FLOW_CFG=pmem` (one bank at 0000h) |
 |---|---|---|
-| cells | 1,925 | 3,056 and 1 SRAM macro |
-| area | 34,925 um2 | 52,639 um2 of cells plus 146,413 um2 of macro |
+| cells | 1,925 | 3,075 and 1 SRAM macro |
+| area | 34,925 um2 | 55,193 um2 of cells plus 146,413 um2 of macro |
 | setup slack, slow / fast | +1.087 / +1.346 ns | +0.812 / +1.237 ns |
-| hold slack, slow / fast | +0.223 / +0.048 ns | +0.223 / +0.048 ns outside the macro inputs (those, -0.714 / -0.535 ns before placement, are the flow's hold repair's) |
-| two-cycle read path through A_DOUT, slow / fast | -- | +10.126 / +16.607 ns |
-| setup into the macro's inputs, slow / fast | -- | +7.954 / +9.419 ns |
+| hold slack, slow / fast | +0.223 / +0.048 ns | +0.223 / +0.048 ns outside the macro inputs (those, -0.881 / -0.610 ns before placement, are the flow's hold repair's) |
+| two-cycle read path through A_DOUT, slow / fast | -- | +10.167 / +16.628 ns |
+| setup into the macro's inputs, slow / fast | -- | +9.391 / +10.017 ns |
 
-`make pnr FLOW_CFG=pmem NUM_CORES=2` (one bank, run once during this work on the tree before
-the March sequencer's last edit, which does not change its logic): every net routed, 0 router DRC and 0
-antenna violations, 3,247 cells and the macro in a 299,714 um2 core, 4.113 mW at the slow
-corner; setup +0.692 / +1.189 ns and hold +0.193 ns at the slow corner, but fast-corner hold
-misses by 0.081 ns (see Known issues); the `rd_ni`, `wr_ni`, `psen_ni` to `p0_oe_o` bound
-met at both corners.
-
-`make gates` on the default netlists of the d3e6b8e layout, with the bench of commit 23fab70:
-Icarus Verilog 13 with the IHP cell models from X (`tests/gates/tb_gates.sv`) passes at 12 and
-1.2 MHz on both netlists, every output known in every cycle after reset; the 11 top-level runs
-of `tests/gates/netlist_tests.txt` pass on each netlist in Verilator (22 passed, 0 failed).
-Not rerun on the release-2 tree.
+`make gates` on the netlists of the default layout of d4c7dea: Icarus Verilog 13 with the IHP
+cell models from X (`tests/gates/tb_gates.sv`) passes at 12 and 1.2 MHz on both netlists,
+every output known in every cycle after reset; the 11 top-level runs of
+`tests/gates/netlist_tests.txt` pass on each netlist in Verilator (22 passed, 0 failed).
 
 `make mutants`: 46 deliberate test bugs (one-line RTL faults, on lines drawn with shuf:
 m01-m32 across the release-1 units at 67a4433, m33-m46 across the supervisor, the emulator,
@@ -246,23 +247,23 @@ the release-2 tree with `tests/mutants/run_mutants.sh m33 ... m46` (14 of 14 kil
 them by the design's own assertions). A new test, `rstsup_wdwf_timeout`, catches m35 with the
 assertions off.
 
-`make test-pdk-sram` on commit c9c4299: the
-emulator's list on the PDK's model of the macro, 34 passed, 0 failed, the two stuck-at runs
-left out and printed; fetch latency 5 cycles in `pmem` and 8 in `pmem_slow`, self-test BUSY
-245,761 and 61,441 cycles, as on the project's model.
+`make test-pdk-sram` on the emulator's access-register RTL (commit 8719554 with the updated
+model and benches): the emulator's list on the PDK's model of the macro, 34 passed, 0
+failed, the two stuck-at runs left out and printed.
 
 ## Known issues
 
 Each line is a missed aim, a weakness or a gap, with its reason.
 
-- Emulator layout: `make pnr FLOW_CFG=pmem` misses fast-corner hold by 0.081 ns (total
-  -0.266 ns) at the macro's A_DIN[4], A_WEN and A_REN, against the 0.35 ns hold uncertainty
-  that `flow/constraints.sdc` gives the macro's clock pin (0.25 ns above the block's 0.10 ns,
-  added after a first trial missed hold into the macro by 0.13 ns after detailed routing).
-  One layout of that configuration was run; its best figure is the one above. The default
-  configuration's layout passes.
+- Emulator layout: fast-corner hold into the macro (+0.100 ns) is met only with a 0.20 ns
+  hold-repair margin (`HOLD_SLACK_MARGIN` in `flow/config_pmem.mk`): the routed paths into
+  the macro kept 0.10 ns of the 0.20 ns that the repair met on global-route parasitics, and
+  the margin, global to the flow, puts 586 hold buffers on short paths across the block. One
+  placement, run twice; the margin has no proven general reserve. Two earlier layouts without
+  it missed hold into the macro by 0.13 and 0.081 ns.
 - Emulator bench limits: rows of the emulator's Bad input table not driven at the top: PSEN
-  less than 3T after ALE, EN = 0 written during a fetch (the monitor's path for it was never
+  less than 4T after ALE (the host model never comes closer than 7 cycles at 12 MHz; d = 4
+  to 6 runs in `tb_pmem` and the fetch proofs only), EN = 0 written during a fetch (the monitor's path for it was never
   hit), a short ALE during a fetch, a host RST during the self-test, `rst_ni` during a write
   or the self-test (`tb_pmem` covers the resets at the unit). Stuck-at faults are single
   cells in banks 0 and 3 only. A served fetch of a word never written since power-on is a
@@ -285,11 +286,6 @@ Each line is a missed aim, a weakness or a gap, with its reason.
   two-period strong pull-up and the four port modes were checked against the *Philips
   87LPC764 product data*, the *Philips XA User Guide* and the *Atmel T89C51AC2 user manual*;
   the PM1/PM0 encoding and the pin-change rules are the specification's own.
-- CI time misses the 60-minute bound on a 2-core machine by estimate: `.ci/run` took 138.6
-  CPU-minutes on this 8-core machine (25 min 2 s of wall time), so two cores need at least
-  69 minutes. Not measured on a 2-core machine. Most of it is the Verilator build of one
-  top-level bench per configuration (16 configurations, each built with coverage); the
-  release-1.0 state took 61 CPU-minutes. No attempt to shorten it was made yet.
 - Gate level: the top-level bench does not build in Icarus Verilog 13 (unpacked structs,
   assignment patterns with member names, `inside`, unpacked array parameters, the process
   class). "From X" is checked by the small `tests/gates/tb_gates.sv` only; the top-level tests
@@ -297,7 +293,8 @@ Each line is a missed aim, a weakness or a gap, with its reason.
   leaves out the monitors that read internal nets, so `timer2_baud`, `timer2_reset`,
   `timer2_absent`, `timer01_modes`, `timer0_mode3` and `t01_absent` are not run on netlists,
   and neither are the emulator's BUSY measurement and the supervisor tests. No gate-level run
-  of an emulator or port-extension configuration was made.
+  of an emulator or port-extension configuration was made: `make gates` has no model of the
+  SRAM macro for the netlist.
 - Layout of the default top: fast-corner hold slack is thin (+0.022 ns), on direct
   flop-to-flop shift paths; the clock uncertainty is an assumption, as the requirements give
   no jitter for the 96 MHz source; power is at the flow's default switching activity.
@@ -318,10 +315,22 @@ Each line is a missed aim, a weakness or a gap, with its reason.
   runs 11.0592 MHz.
 - Coverage: writes are counted by class of offset, not per offset. A failing run writes no
   coverage data.
-- `make lint` lints eleven configurations, not all 623 (`make elab` elaborates all of them).
+- `make lint` lints eleven configurations, not all 615 (`make elab` elaborates all of them).
 - `make elab` crosses the unit fields in full at the default ports and with the 15 release-1
   port sets, but of the 240 port sets that use P4 to P7 it elaborates five (FFh, 90h, A1h,
   10h, 80h), with every port-extension combination, beside all and none of the release-1
-  units: the 623 configurations keep the target within the CI time.
+  units: the 615 configurations keep the target within the CI time.
 - `tb_timer01` and `tb_timer2` still share a 17-line compare-sweep header that each writes
   against its own model.
+- The emulator's reset test `pmem_reset_between_edges` drops `rst_ni` at one instant of the
+  cycle (4.6 ns after an edge) and checks that no macro address or data moves and no enable
+  rises before the next edge; it does not check that the enables fall, and in its W + 1 and L
+  runs it takes the write's grant from the timing that the W + 2 and L + 1 runs check. A
+  zero-delay simulation shows the cause the access register removes, not the race at the
+  edge itself.
+- The read-latency port paths are measured on each routed design (`make pnr`), not bounded
+  by a constraint: no SDC bounds the sum of an input and an output path, so a new layout is
+  what shows a configuration meets the eighth cycle.
+- The fetch harness's reference properties (`tests/formal/fv_pmem_fetch.sv`) are proved but
+  not run in Verilator; the fetch unit's own assertions, which are, and `tb_pmem`'s
+  cycle-by-cycle comparison with `ref_pmem` cover the same timing in simulation.

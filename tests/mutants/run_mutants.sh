@@ -23,8 +23,9 @@ bench_of() {
 }
 
 # Runs one run id in a copy; prints PASS, KILL <first failing line> or ERROR <why>.
-# A kill is a FAIL or %Error line (a failed check, assertion or the bench's cycle watchdog);
-# a wall-clock time-out or a crash without one is no result.
+# A kill is a FAIL line (a failed check or the bench's cycle watchdog) or a failed assertion,
+# whose %Error line names it; a wall-clock time-out or a crash without one is no result, even
+# one with another %Error line (a combinational region that does not converge, for one).
 run_test() {
   local root=$1 id=$2 bin args log rc
   set -- $id
@@ -34,9 +35,10 @@ run_test() {
     +verilator+seed+"${!#}" > "${log#"$root"/}" 2>&1)
   rc=$?
   local first; first=$(grep -m1 -E '^(FAIL|%Error)' "$log" | cut -c1-150)
-  if [ -n "$first" ]; then echo "KILL $first"
-  elif [ $rc -eq 0 ] && grep -q "^PASS $3\$" "$log"; then echo PASS
-  else echo "ERROR rc=$rc without a FAIL line"; fi
+  if [ -n "$first" ] && grep -qE '^FAIL|%Error: .*Assertion failed' "$log"; then
+    echo "KILL $first"
+  elif [ -z "$first" ] && [ $rc -eq 0 ] && grep -q "^PASS $3\$" "$log"; then echo PASS
+  else echo "ERROR rc=$rc without a FAIL line or a failed assertion${first:+ ($first)}"; fi
 }
 
 # Copies the tree to $1 and, with a mutant row given, applies it to the copy's rtl/.

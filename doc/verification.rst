@@ -1009,61 +1009,77 @@ test                          checks                                           r
 Last result
 ~~~~~~~~~~~
 
-Measured by ``make mutants`` on commit d3e6b8e (one full run of all 32 rows and the sanity
-copy, 36 minutes of wall time on the 8-core machine beside a layout run); the result column
-of the table holds that run's results. The first full run, on commit 67a4433 before the
-supervisor, coverage and formal work joined, had left m25 and m30 alive; the tests written
-for them (below) killed them there and again in this run.
+All 46 rows were run last on commit cd52cc6, the tree with the emulator's access register
+between the port arbiter and the macro pins, the fetch unit's WAIT3 and the self-test's third
+compare stage, with ``tests/mutants/run_mutants.sh`` and their ids, in three batches, each
+after its own sanity run and beside other builds on the 8-core machine; the result column of
+the table holds these runs' results.
 
-- 30 of 32 killed: 20 by a check of the bench (a model comparison, a bus monitor or pin
-  check), 10 by one of the design's own assertions (m02, m03, m04, m05, m08, m20, m27, m29,
-  m30, m31; whether the benches' checks alone would also catch these was not measured; m03
-  and m31 were caught by a bench check in the first run, before the formal work added
-  assertions).
-- 2 proved equivalent with eqy: m12 (an extra update of THx in mode 2 writes the value it
-  holds) and m32 (the combined hit has no consumer).
+=====================================  ===========  ==========  ==========
+rows                                   sanity runs  wall time   CPU time
+=====================================  ===========  ==========  ==========
+m33 to m46                             22           31 min      76 min
+m12, m17 to m20 and m32 (eqy again)    11           7 min       19 min
+m01 to m11, m13 to m16, m21 to m31     36           14 min      44 min
+=====================================  ===========  ==========  ==========
+
+The third batch ran with the script's rule that a ``%Error`` line kills only as a failed
+assertion; every ``%Error`` kill of the first two batches is a failed assertion as well (read
+in their logs), so that rule gives them the same results. Before this, m01 to m32 had last run
+on commit d3e6b8e, m33 to m40 and m42 to m46 on the commits that added them, and m41 once
+the emulator's top-level list had landed.
+
+- 44 of 46 killed: 24 by a check of the bench (a model comparison, a bus monitor or pin
+  check), 20 by one of the design's own assertions (m02, m03, m04, m05, m08, m20, m27, m29,
+  m30, m31, m33, m34, m35, m36, m38, m40, m41, m42, m43, m44).
+- 2 proved equivalent with eqy, both proofs run again by the script on this commit: m12 (an
+  extra update of THx in mode 2 writes the value it holds) and m32 (the combined hit has no
+  consumer). ``brio_ports.sv``, m32's file, changed since the previous proof; m12's
+  ``brio_timer01_counter.sv`` did not, but its proof also reads the package, which did.
 - None waived, none open.
 
-Survivors and what was done: m25 (majority) passed ``uart_false_start`` (seeds 1 and 2),
-whose glitches avoid the middle samples, and ``uart_mode1``; ``uart_majority`` kills it. m30
-(a host SCON write beating the TI set in its cycle) passed ``uart_irq``, ``uart_sbuf_busy`` and
-``uart_mode1``, none of which aims a write at that cycle; ``uart_ti_mode0_collision`` kills it (the
-design's assertion that a TI set is kept fires in the collision cycle). The
-runs named for m11 were corrected after its first run: ``t01_overflow_examples`` (modes 1 and
-2 only) and ``t01_random`` (whose mode 0 counts did not reach an overflow with TL[7:5] not
-111b) let it survive; ``t01_collision`` kills it. m07 passed ``t01_counter``, which drives
-GATE on Timer 1 only, and was killed by ``t01_random``.
+Every row was killed by the same run as in its previous result. What changed: m36 is now
+caught by the emulator's assertion that at most one access is presented a cycle
+(``a_one_presented``; before, by ``tb_pmem``'s comparison of the SRAM access), m38 by the
+emulator's ``a_idle_after_read`` (before, by the SRAM wrapper's idle cycle after a read);
+m20 and m40 stop at the same assertions on moved lines, m39 one cycle later (cycle 4145, for
+the access register's cycle), and the ``FAIL`` lines of m19 and m21 carry the bench's pull-up
+column beside ``pin_o``.
 
-Rows m33 to m46 were run with ``tests/mutants/run_mutants.sh`` and their ids, in two batches
-on the commits that added them (m33 to m40 with the sanity runs of the ``rstsup`` bench and
-``tb_pmem``, 28 minutes of wall time; m42 to m46 with the ``portx`` and ``ports8`` benches, 23
-minutes, both beside other builds on the 8-core machine), and m41 alone once the emulator's
-top-level list had landed (9 minutes); rows m01 to m32 were not run again there, and their
-results above stand from commit d3e6b8e.
+The 20 rows caught by an assertion were run again by hand on their copies on the same commit,
+through the same runs in order, with every assertion off (``+verilator+noassert``, the
+design's and the bench's). 18 fail on a check of the bench: the timebase's tick and phase
+checks (m02, m03, m05), the reset model (m04), the register comparison of the timers and
+the serial port (m08, m27, m30), the pin model (m20, m42, m44), the serial line against the
+model (m29), irq_no against the model (m31; m43 at ``pcint``'s check that irq_no is not
+released while PCIF is cleared during a mismatch, which that test gained after m43's previous
+run), the supervisor's ``rst_host_o`` (m33, m34) and ``tb_pmem``'s comparison of the macro
+pins (m36, m38, m40). Two pass:
 
-- All 14 killed, none survived, none waived.
-- Killed by a check of the bench: m36, m37, m39 (``tb_pmem``'s model comparison of the
-  SRAM access and the registers), m45 (``all_offsets`` reading IDEXT against the model) and
-  m46 (``pcint``: irq_no low against the model's high).
-- Killed by one of the design's own assertions: m33 (the supervisor's reference of the
-  drive's edge count), m34 (the debounce run against its timer), m35 (the supervisor's
-  reference of the warning), m38 (the SRAM wrapper's idle cycle after a read), m40 (the
-  fetch unit's request conditions), m42 (the PM registers hold without a write), m43 (a
-  mismatch sets PCIF whatever the host writes), m44 (the pull-up pulse stays inside its
-  window), m41 (``pmem_bad_psen_rdwr``: no read drive after PSEN qualifies low). Run again by hand with every assertion off
-  (``+verilator+noassert``, the design's and the bench's), the same runs fail on a bench
-  check for m33, m34, m38, m40, m42 and m44, but pass for m35, m43 and m41: no bench check sees
-  a second warning at T that coincides with the timeout (WDWF is already set from T/2 unless
-  the host cleared it in between), nor a PCIF write of 0 that wins for one cycle against a
-  mismatch that lasts (the flag sets again in the next cycle, and irq_no is not scored in
-  every cycle), nor a MOVX read that PSEN fails to void (the raw gate keeps P0 released
-  while PSEN is low, and the read's done pulse reaches a data port only at PMDATA, which
-  ``pmem_bad_psen_rdwr`` and ``pmem_mix`` do not read that way). ``rstsup_wdwf_timeout`` (above) was written for m35: on the m35 copy with
-  every assertion off it fails at the model's comparison of RSFLAG (81h read, 80h expected),
-  and with assertions on the design's warning assertion fires first. m43 has no such test
-  yet: it needs a mismatch that ends in the cycle after a PCIF write's commit, or irq_no
-  scored in every cycle; nor has m41: it needs a PMDATA read with PSEN falling inside it,
-  or PSEN rising again before RD.
+- m35: no named run sees a second warning at T that coincides with the timeout (WDWF is
+  already set from T/2 unless the host cleared it in between). ``rstsup_wdwf_timeout`` (New
+  tests) was written for it: run by hand on the m35 copy, it fails with assertions off at the
+  model's comparison of RSFLAG (81h read, 80h expected), and with them on at the design's
+  warning assertion first.
+- m41: no run sees a MOVX read that PSEN fails to void. The raw gate keeps P0 released while
+  PSEN is low, ``pmem_bad_psen_rdwr`` raises PSEN only after RD and reads the P1 latch, and
+  the host cycles of ``pmem_mix`` keep PSEN high inside a read. It still needs a test: a MOVX
+  read of PMDATA (pointer in the window, BUSY = 0) with PSEN qualified low inside the RD pulse
+  and high again before RD rises; P0 must stay released until RD rises and PMPTR must not
+  increment. By the RTL as read (not run), m41 keeps the drive flop set, so P0 would be
+  driven again once PSEN is high, and the read's done pulse would increment the pointer.
+
+The first full run, on commit 67a4433 before the supervisor, coverage and formal work joined,
+had left m25 and m30 alive; the tests written for them (New tests) kill them in this run
+too. m25 (majority) passed ``uart_false_start`` (seeds 1 and 2), whose glitches avoid
+the middle samples, and ``uart_mode1``; ``uart_majority`` kills it. m30 (a host SCON write
+beating the TI set in its cycle) passed ``uart_irq``, ``uart_sbuf_busy`` and ``uart_mode1``,
+none of which aims a write at that cycle; ``uart_ti_mode0_collision`` kills it (the design's
+assertion that a TI set is kept fires in the collision cycle). The runs named for m11 were
+corrected after its first run: ``t01_overflow_examples`` (modes 1 and 2 only) and
+``t01_random`` (whose mode 0 counts did not reach an overflow with TL[7:5] not 111b) let it
+survive; ``t01_collision`` kills it. m07 passes ``t01_counter``, which drives GATE on Timer 1
+only, and is killed by ``t01_random``.
 
 Over the whole table: 44 of 46 killed, 2 proved equivalent, none waived, none open.
 

@@ -957,9 +957,10 @@ For every row the script copies ``Makefile``, ``rtl/`` and ``tests/`` to
 ``build/mutants/<id>``, replaces the line (and fails the row if the old text is not there
 exactly once, so a table made stale by an RTL change shows at once), builds with the
 Makefile's own rules only the benches its runs need, and runs them in order until one fails.
-A kill is a ``FAIL`` or ``%Error`` line: a failed check of the bench, an assertion (the
-design's own assertions run in every test), or the bench's cycle watchdog. A wall-clock
-time-out or a crash without such a line is no result, and a mutant that does not build is
+A kill is a ``FAIL`` line (a failed check of the bench or its cycle watchdog) or a failed
+assertion (``%Error`` with "Assertion failed"; the design's own assertions run in every
+test). Any other ``%Error``, a wall-clock time-out or a crash without such a line is no
+result, and a mutant that does not build is
 invalid; both fail ``make mutants``. Before any mutant, the same runs must all pass on an
 unmodified copy (``build/mutants/base``), or the script stops. At most two mutants run at
 once. Unit benches are used where they reach the fault; the bus front end, the ports, the

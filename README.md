@@ -242,10 +242,10 @@ every output known in every cycle after reset; the 11 top-level runs of
 m01-m32 across the release-1 units at 67a4433, m33-m46 across the supervisor, the emulator,
 the fetch path, the port extensions, the identification registers and the top's wiring at
 cbeac1b; 34 in control logic), each applied to a copy of the tree: 44 killed and 2 proved
-equivalent with eqy (m12, m32), none waived. Rows m01-m32 ran on d3e6b8e; rows m33-m46 ran on
-the release-2 tree with `tests/mutants/run_mutants.sh m33 ... m46` (14 of 14 killed, 9 of
-them by the design's own assertions). A new test, `rstsup_wdwf_timeout`, catches m35 with the
-assertions off.
+equivalent with eqy (m12, m32, both proved again), none waived. All 46 rows ran on commit
+cd52cc6, the tree with the emulator's access register, in three batches of
+`tests/mutants/run_mutants.sh` (2 h 12 min of CPU in all); 24 kills are the benches' checks and
+20 the design's own assertions.
 
 `make test-pdk-sram` on the emulator's access-register RTL (commit 8719554 with the updated
 model and benches): the emulator's list on the PDK's model of the macro, 34 passed, 0
@@ -278,9 +278,11 @@ Each line is a missed aim, a weakness or a gap, with its reason.
   a clear is); the rule that a PCPAT or PCMSK write counts from the next cycle is not visible
   at the top. `all_offsets` does not run where the supervisor is built (it does not wait
   for the power-on hold). Functional coverage has no bins for A0h-AFh, P4-P7 or `pin_pu_o`.
-- Mutants: 19 of the 44 kills come from the design's own assertions. With the assertions
-  off, m41 (PSEN not voiding a MOVX read) and m43 (a PCIF write beating a pin-change set in
-  its cycle) pass their benches. Rows m01-m32 were not rerun on the release-2 tree.
+- Mutants: 20 of the 44 kills come from the design's own assertions. With the assertions off
+  (`+verilator+noassert`, by hand) 18 of those 20 still fail a bench check; m35 fails only
+  `rstsup_wdwf_timeout`, which is not in its row's tests, and m41 (PSEN not voiding a MOVX
+  read) passes its bench: no test holds PSEN qualified low inside a PMDATA read and raises
+  it again before RD rises, to check that P0 stays released and the pointer unchanged.
 - The Ports chapter's source documents (*Philips 80C51 family hardware description*,
   *Philips P89LPC924/925 User manual*) could be read only in their opening pages; the
   two-period strong pull-up and the four port modes were checked against the *Philips

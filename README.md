@@ -244,7 +244,7 @@ the fetch path, the port extensions, the identification registers and the top's 
 cbeac1b; 34 in control logic), each applied to a copy of the tree: 44 killed and 2 proved
 equivalent with eqy (m12, m32, both proved again), none waived. All 46 rows ran on commit
 cd52cc6, the tree with the emulator's access register, in three batches of
-`tests/mutants/run_mutants.sh` (2 h 12 min of CPU in all); 24 kills are the benches' checks and
+`tests/mutants/run_mutants.sh` (2 h 19 min of CPU in all); 24 kills are the benches' checks and
 20 the design's own assertions.
 
 `make test-pdk-sram` on the emulator's access-register RTL (commit 8719554 with the updated

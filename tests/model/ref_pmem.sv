@@ -49,6 +49,15 @@ module ref_pmem #(
     access_kind_t kind;
   } access_t;
 
+  localparam access_t ACCESS_NONE = '{
+      valid: 1'b0,
+      write: 1'b0,
+      word: 0,
+      data: '0,
+      known: 1'b0,
+      kind: ACCESS_FETCH
+  };
+
   // A self-test read waiting for its compare.
   typedef struct {
     longint     compare_cycle;
@@ -325,28 +334,14 @@ module ref_pmem #(
     test_reads.delete();
     cycle = 0;
     por_active = 1'b1;
-    last_access = '{
-        valid: 1'b0,
-        write: 1'b0,
-        word: 0,
-        data: '0,
-        known: 1'b0,
-        kind: ACCESS_FETCH
-    };
+    last_access = ACCESS_NONE;
     last_access_cycle = -1;
     pin_access = last_access;
     core_reset();
   endtask
 
   initial begin
-    pin_access = '{
-        valid: 1'b0,
-        write: 1'b0,
-        word: 0,
-        data: '0,
-        known: 1'b0,
-        kind: ACCESS_FETCH
-    };
+    pin_access = ACCESS_NONE;
     image.delete();
     clear_faults();
     tests_started = 0;
@@ -398,7 +393,7 @@ module ref_pmem #(
     por_active = 1'b0;
     if (!core_n) core_reset();
 
-    access  = '{valid: 1'b0, write: 1'b0, word: 0, data: '0, known: 1'b0, kind: ACCESS_FETCH};
+    access  = ACCESS_NONE;
     en_next = en;
     if (req.write && req.offset == OFS_PMCTL && BUILT) en_next = !busy && req.write_data[PMCTL_EN];
     // Host writes and prefetches keep out of cycle 0 (no access in the cycle after the power-on

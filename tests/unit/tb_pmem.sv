@@ -699,14 +699,19 @@ module tb_pmem;
   // ------------------------------------------------------------------------------------------
   // Resets
   // ------------------------------------------------------------------------------------------
-  // Power-on reset between edges, released DRIVE_DELAY + 2 ns after an edge: the cycle of the
+  // Both resets released DRIVE_DELAY + 2 ns after the given number of edges: the cycle of the
   // release is the unit's cycle 0 (the first edge out of reset ends it).
-  task automatic power_on(output longint cycle_zero);
-    repeat (3) @(posedge clk);
+  task automatic release_resets(input int edges, output longint cycle_zero);
+    repeat (edges) @(posedge clk);
     #(DRIVE_DELAY + 2.0);
     por_n = 1'b1;
     core_n = 1'b1;
     cycle_zero = cycle;
+  endtask
+
+  // The power-on reset, held for three edges.
+  task automatic power_on(output longint cycle_zero);
+    release_resets(3, cycle_zero);
   endtask
 
   task automatic core_reset_pulse(input int cycles);
@@ -968,11 +973,7 @@ module tb_pmem;
       expect_bit(dut_fetch[dut].drive, 1'b0, "fetch drive in power-on reset");
       expect_bit(dut_fetch[dut].select, 1'b0, "fetch select in power-on reset");
     end
-    repeat (2) @(posedge clk);
-    #(DRIVE_DELAY + 2.0);
-    por_n = 1'b1;
-    core_n = 1'b1;
-    cycle_zero = cycle;
+    release_resets(2, cycle_zero);
     wait_cycle(cycle_zero + 8);
     for (int dut = 0; dut < NUM_DUTS; dut++) begin
       expect_byte(reg_at(dut, cycle_zero, OFS_PMCTL), 8'h00, "PMCTL after a power-on reset");
@@ -1604,11 +1605,7 @@ module tb_pmem;
     @(negedge clk);
     por_n  = 1'b0;
     core_n = 1'b0;
-    repeat (2) @(posedge clk);
-    #(DRIVE_DELAY + 2.0);
-    por_n = 1'b1;
-    core_n = 1'b1;
-    cycle_zero = cycle;
+    release_resets(2, cycle_zero);
     // The access presented in a cycle is observed on the pins in the next.
     wait_cycle(cycle_zero + 21);
     for (int dut = 0; dut < NUM_DUTS; dut++) begin
@@ -1776,11 +1773,7 @@ module tb_pmem;
         what
     );
     watch_armed = 1'b1;
-    repeat (2) @(posedge clk);
-    #(DRIVE_DELAY + 2.0);
-    por_n = 1'b1;
-    core_n = 1'b1;
-    cycle_zero = cycle;
+    release_resets(2, cycle_zero);
     wait_cycle(cycle_zero + 1);
     wait_before_next_edge(WATCH_EDGE_MARGIN);
     watch_disarm();

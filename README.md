@@ -337,6 +337,10 @@ Each line is a missed aim, a weakness or a gap, with its reason.
   runs it takes the write's grant from the timing that the W + 2 and L + 1 runs check. A
   zero-delay simulation shows the cause the access register removes, not the race at the
   edge itself.
+- Build flake: one local build of `tb_pmem` after this tree's final CI run stopped on a gcc
+  12 internal compiler error (a segfault in cc1plus, two bench builds side by side); the
+  rebuild of the same sources and a build from scratch passed. Not reproduced; a CI run that
+  met it would fail, as a build error is never a pass.
 - The read-latency port paths are measured on each routed design (`make pnr`), not bounded
   by a constraint: no SDC bounds the sum of an input and an output path, so a new layout is
   what shows a configuration meets the eighth cycle.

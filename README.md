@@ -156,7 +156,9 @@ the only new ports.
 What was run for this state of the repository (`.ci/run` from a clean clone, with no HOME
 and `PDK_ROOT` set, on commit e378296, pinned to two cores of this 8-core machine with
 `taskset -c 0,1`; the commits after it change documentation, the mutant table and script,
-and one coverage exclusion, whose report was run again on the same coverage data):
+one coverage exclusion, whose report was run again on the same coverage data, and two
+behaviour-neutral refactors of the emulator's model and unit bench, after which `tb_pmem`'s
+13 runs and the 19 `pmem` runs of `tests/cases/top_pmem.txt` were run again and passed):
 
 - `make lint`: clean, Verilator and slang on all eleven configurations.
 - `make elab`: 615 of 615 configurations elaborated in 47 s on 2 jobs, no latch, loop,

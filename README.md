@@ -154,14 +154,11 @@ block: the default suite runs unchanged, and `pin_pu_o` (four bytes of 0) and `p
 the only new ports.
 
 What was run for this state of the repository (`.ci/run` from a clean clone, with no HOME
-and `PDK_ROOT` set, on commit e378296, pinned to two cores of this 8-core machine with
-`taskset -c 0,1`; the commits after it change documentation, the mutant table and script,
-one coverage exclusion, whose report was run again on the same coverage data, and two
-behaviour-neutral refactors of the emulator's model and unit bench, after which `tb_pmem`'s
-13 runs and the 19 `pmem` runs of `tests/cases/top_pmem.txt` were run again and passed):
+and `PDK_ROOT` set, on commit ed02546, pinned to two cores of this 8-core machine with
+`taskset -c 0,1`; the commits after it change this README only):
 
 - `make lint`: clean, Verilator and slang on all eleven configurations.
-- `make elab`: 615 of 615 configurations elaborated in 47 s on 2 jobs, no latch, loop,
+- `make elab`: 615 of 615 configurations elaborated in 44 s on 2 jobs, no latch, loop,
   undriven or multiply driven net, every emulator configuration with its `pmem.banks`
   macros; the 16 out-of-range checks (8 cases, each in both tools) refused.
 - `make test`: 357 runs passed, 0 failed (59 unit-bench runs and 298 top-level runs over the
@@ -169,19 +166,18 @@ behaviour-neutral refactors of the emulator's model and unit bench, after which 
   `slow_sync`, `rstsup`, `rstsup_locked`, `pmem`, `pmem_slow`, `portx`, `ports8`,
   `ports_sparse` (P0, P5 and P7), `modes_only` and `pcint_rstsup`), and the sigrok-cli check
   passed in serial modes 1, 2 and 3. No run is on the known-issues list.
-- `make formal`: 66 of 66 tasks PASS (50 s of task time).
-- `make coverage`: PASS in the run, with lines 1204 of 1205 (the fetch unit's unreachable
-  state default, reached before only from random initial states); with that line excluded
-  (commit 87aeab4) the report on the same data gives lines 1204 of 1204 and branches 330 of
-  330 (100%) of `rtl/` after the exclusions of `tests/coverage/exclusions.txt`, each with its
-  reason (the `ifndef SYNTHESIS` assertion blocks, unreachable `default` arms, the SRAM
-  model's write-through arms that the wrapper never presents, and the bank wrapper, which is
-  wiring only); 275 of 275 functional bins in 13 covergroups.
-- `.ci/run` took 20 min 56 s of wall time and 41.0 CPU-minutes (38.6 user, 2.4 system) on the
+- `make formal`: 66 of 66 tasks PASS (62 s of task time).
+- `make coverage`: lines 1204 of 1204 and branches 330 of 330 (100%) of `rtl/` after the
+  exclusions of `tests/coverage/exclusions.txt`, each with its reason (the `ifndef SYNTHESIS`
+  assertion blocks, unreachable `default` arms, the SRAM model's write-through arms that the
+  wrapper never presents, and the bank wrapper, which is wiring only); 275 of 275 functional
+  bins in 13 covergroups.
+- `.ci/run` took 23 min 45 s of wall time and 46.7 CPU-minutes (44.0 user, 2.7 system) on the
   two cores, within the 60-minute bound for a 2-core machine (other work ran on the machine,
   so the wall time is an upper bound; the apt installs were skipped, sigrok-cli and ccache
-  being present). The model's fast code is built at `-Og`, which compiles in under half of
-  `-Os`'s time and runs as fast.
+  being present). An earlier run of the same checks on commit e378296 took 20 min 56 s. The
+  model's fast code is built at `-Og`, which compiles in under half of `-Os`'s time and runs
+  as fast.
 
 Targets as `make test` measured them (the figures are the requirements' and the
 specification's):

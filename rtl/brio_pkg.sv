@@ -369,6 +369,7 @@ package brio_pkg;
   localparam int unsigned PMTSTAT_DONE = 1;
   localparam int unsigned PMTSTAT_FAIL = 2;
   localparam int unsigned PMTSTAT_REFUSED = 3;
+  localparam int unsigned PMTFEL_ELEMENT_WIDTH = 3;  // PMTFEL's ELEMENT field, M1 .. M5
   // PSEL: port index of PM1, PM0 and PCMSK
   localparam int unsigned PSEL_WIDTH = 3;
   // Port modes, (PM1.b, PM0.b) of pin b

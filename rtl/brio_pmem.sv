@@ -35,7 +35,7 @@ module brio_pmem #(
   localparam logic [7:0] DATA_NONE = 8'h00;
   localparam logic [7:0] READ_NONE = 8'h00;
   localparam int unsigned PMTFAH_BANK_LSB = 4;  // BANK above word address A11..8
-  localparam int unsigned ELEMENT_WIDTH = 3;
+  localparam int unsigned ELEMENT_WIDTH = PMTFEL_ELEMENT_WIDTH;
 
   // ---------------------------------------------------------------------------------------
   // Configuration checks

@@ -15,7 +15,7 @@ module brio_pmem_march #(
     output logic fail_o,
     output logic [1:0] fail_bank_o,  // first failing read: bank, word, element 1..5, byte
     output logic [brio_pkg::PMEM_BANK_ADDR_WIDTH-1:0] fail_word_o,
-    output logic [2:0] fail_element_o,
+    output logic [brio_pkg::PMTFEL_ELEMENT_WIDTH-1:0] fail_element_o,
     output logic [7:0] fail_data_o,
     output logic req_o,  // an access presented in this cycle, never in the cycle after a read
     output logic we_o,
@@ -60,7 +60,7 @@ module brio_pmem_march #(
     STEP_WRITE = 2'd2
   } march_step_e;
 
-  localparam int unsigned ELEMENT_WIDTH = 3;  // PMTFEL's ELEMENT field
+  localparam int unsigned ELEMENT_WIDTH = PMTFEL_ELEMENT_WIDTH;
   localparam logic [ELEMENT_WIDTH-1:0] ELEMENT_NONE = '0;
 
   // A read in flight from the cycle it is presented in to its compare three cycles later.

@@ -155,7 +155,10 @@ the only new ports.
 
 What was run for this state of the repository (`.ci/run` from a clean clone, with no HOME
 and `PDK_ROOT` set, on commit ed02546, pinned to two cores of this 8-core machine with
-`taskset -c 0,1`; the commits after it change this README only):
+`taskset -c 0,1`; after it, besides this README, one commit gives PMTFEL's ELEMENT width a
+package constant in place of two module constants of the same value, after which `make
+lint`, `make elab`, `tb_pmem`'s 13 runs and the 19 `pmem` runs of `tests/cases/top_pmem.txt`
+were run again and passed):
 
 - `make lint`: clean, Verilator and slang on all eleven configurations.
 - `make elab`: 615 of 615 configurations elaborated in 44 s on 2 jobs, no latch, loop,
